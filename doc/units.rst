@@ -1,0 +1,236 @@
+Unit interfaces
+===============
+
+The units meet only in ``erf_top``. This page lists the signals between them, so each unit can be built and tested on its
+own. Widths use the names of ``rtl/common/erf_defs.vh``. ``CTX_W`` is ``$clog2(CONTEXTS)`` (at least 1), ``Z`` is ``CIRC``,
+``SB`` is ``SOFT_BITS``, and ``G`` is ``ERF_GEN_W``. Vectors indexed by context or buffer are flat, entry ``i`` in bits ``[i*W
++: W]``.
+
+Every valid/ready pair follows the AXI rules (valid never waits for ready, data stable while valid and not ready). An
+*event* is a one-cycle pulse with no ready.
+
+Generations
+-----------
+
+The flow sequencer keeps a generation per context in flops and exports them as ``ctx_gen[CONTEXTS*G]``. Every command and
+event that belongs to a context carries the generation it was issued under. A unit that holds such a command compares the
+generation with ``ctx_gen`` and drops the command when they differ. The flow sequencer drops any event whose generation is
+old. Generations increment whenever a context leaves a step early, ends a job or abandons a decode.
+
+Configuration bus
+-----------------
+
+``erf_regs`` decodes APB addresses. Every unit that owns a table window gets its own ``cfg_valid`` and shares the rest.
+
+.. code-block:: text
+
+   cfg_valid              regs -> unit   1       one-cycle request
+   cfg_write              regs -> unit   1
+   cfg_addr               regs -> unit   14      word address, PADDR[15:2]
+   cfg_wdata              regs -> unit   32
+   cfg_ready              unit -> regs   1       one-cycle answer, at least one cycle after cfg_valid
+   cfg_rdata              unit -> regs   32      valid with cfg_ready
+   cfg_error              unit -> regs   1       valid with cfg_ready, gives PSLVERR
+
+A unit answers every request exactly once, also for addresses in its window that hold nothing (with ``cfg_error``).
+
+Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_map`` owns the LLR tables and defect bitmaps;
+``erf_thr_cal`` owns the bias table; ``erf_ldpc_dec`` owns both code-table windows; ``erf_raid`` will own the stripe map.
+
+Settings from ``erf_regs`` are plain wires: ``ctrl_enable``, ``table_valid[8]``, ``cap[16*6]``, ``erased_limit[16]``,
+``zero_limit[16]``, ``synd_limit[16]``, ``dec_offset[2]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
+``quar_clear`` and ``abort_valid`` with ``abort_tag[16]``. Units set error causes with one-cycle pulses on ``err_set[6]`` (bit
+order of ``ERR_CAUSE``), ORed in ``erf_top``.
+
+Flow sequencer and read issuer
+------------------------------
+
+.. code-block:: text
+
+   job_start_valid        flow -> issue  1       context starts a job: reads used := 0
+   job_start_ctx          flow -> issue  CTX_W
+   job_start_budget       flow -> issue  6
+   reads_used             issue -> flow  CONTEXTS*6   reads issued so far per context
+   ctx_reads_idle         issue -> flow  CONTEXTS     no read of the context outstanding
+   rg_valid               flow -> issue  1       read group
+   rg_ready               issue -> flow  1       high outside reset: one pending group per context
+   rg_ctx                 flow -> issue  CTX_W
+   rg_gen                 flow -> issue  G
+   rg_kind                flow -> issue  1       ERF_KIND_*
+   rg_level               flow -> issue  3       level of a level sense
+   rg_series              flow -> issue  2       0 single, 1 soft series, 2 sweep series
+   rg_first               flow -> issue  5       index of the first read of the series to issue
+   rg_count               flow -> issue  5       reads in the group, 1 to 16
+   rg_delta               flow -> issue  8       soft delta or sweep step
+   rg_offsets             flow -> issue  32      center offsets
+   rg_buf                 flow -> issue  2       soft buffer
+   rg_fold                flow -> issue  2       ERF_FOLD_*
+   rg_own_page            flow -> issue  1       classify erased and all-zero
+   rg_chan, rg_die, rg_plane, rg_ptype, rg_block, rg_wl   page address
+   budget_cut_valid       issue -> flow  1       event: a group was cut because a read would pass the budget
+   budget_cut_ctx         issue -> flow  CTX_W
+   budget_cut_gen         issue -> flow  G
+
+Read ``i`` of a soft series is a page read at the center offsets plus ``delta * k`` on every slot, with ``k`` = 0, +1, -1, +2,
+-2, +3, -3 for ``i`` = 0 to 6. Read ``i`` of a sweep series is a level sense at the center plus ``delta * (i - 8)`` on slot 0.
+A single read is read 0 at the center. The issuer records the read index in the tag entry.
+
+Intake and flow sequencer
+-------------------------
+
+.. code-block:: text
+
+   rd_done_valid          intake -> flow 1       event at the end of every response that is not stale
+   rd_done_ctx            intake -> flow CTX_W
+   rd_done_gen            intake -> flow G
+   rd_done_status         intake -> flow 3       ERF_RDONE_*
+   rd_done_fold           intake -> flow 2
+   rd_done_index          intake -> flow 5
+   rd_done_ones           intake -> flow 16      count of one cells (sweep sample)
+
+The flow sequencer queues these events in a 64-entry FIFO, so the intake never waits.
+
+Intake and soft assembler
+-------------------------
+
+.. code-block:: text
+
+   fa_valid               intake -> soft 1       one beat of a live response
+   fa_buf                 intake -> soft 2
+   fa_word                intake -> soft 8       buffer word, beat / 2
+   fa_half                intake -> soft 1       0 first beat of the word, 1 second
+   fa_first               intake -> soft 1       first beat of the response
+   fa_data                intake -> soft 128
+   fa_fold                intake -> soft 2
+   fa_ctx                 intake -> soft CTX_W
+   fa_gen                 intake -> soft G       checked again against ctx_gen before the write
+
+Flow sequencer and soft assembler
+---------------------------------
+
+.. code-block:: text
+
+   buf_setup_valid        flow -> soft   1       a step starts on a buffer
+   buf_setup_buf          flow -> soft   2
+   buf_setup_clear        flow -> soft   1       clear the written-word map and arrival count
+   buf_setup_total        flow -> soft   3       arrivals that complete the step
+   buf_quiet              soft -> flow   4       no beat of the buffer in the fold pipeline
+   bin_count_valid        soft -> *      1       event: bin counts of a buffer are final
+   bin_count_buf          soft -> *      2
+   bin_counts             soft -> *      8*16    cells per bin
+
+A buffer may be granted or cleared only while its ``buf_quiet`` bit is high and no decode reads it.
+
+Decoder commands and results
+----------------------------
+
+.. code-block:: text
+
+   dc_valid, dc_ready     flow -> dec    1, 1    decode command queue head
+   dc_ctx                 flow -> dec    CTX_W
+   dc_gen                 flow -> dec    G
+   dc_buf                 flow -> dec    2
+   dc_nbuf                flow -> dec    2       neighbor buffer for table 5
+   dc_llr_sel             flow -> dec    3       ERF_LLR_*
+   dc_reads               flow -> dec    3       reads folded, for the channel hard decision
+   dc_iter_limit          flow -> dec    5
+   dc_first               flow -> dec    1       first decode of the job: weight and escalation
+   dc_defect              flow -> dec    2       job's defect slot field
+   dc_output              flow -> dec    1       write the information cells to an output slot when converged
+   dd_valid, dd_ready     dec -> flow    1, 1    decode result
+   dd_ctx, dd_gen
+   dd_converged           dec -> flow    1
+   dd_crc_ok              dec -> flow    1
+   dd_early               dec -> flow    1       stopped at the end of iteration 1 on the weight
+   dd_iters               dec -> flow    5
+   dd_weight              dec -> flow    16
+   dd_cnt01, dd_cnt10     dec -> flow    16 each
+   dd_slot                dec -> flow    1       output slot, held when converged with a good CRC
+   dec_buf_active         dec -> soft    4       buffers read by the running decode
+   dec_busy               dec -> regs    1
+
+The decoder takes a command from the head of the queue, drops it if its generation is old, and aborts a running decode when
+the context's generation changes. An aborted decode gives no result and frees its output slot.
+
+Decoder and soft assembler, LLR mapper, output buffer
+-----------------------------------------------------
+
+.. code-block:: text
+
+   sb_rd_valid            dec -> soft    1       column read, result two cycles later
+   sb_rd_buf, sb_rd_nbuf  dec -> soft    2, 2
+   sb_rd_col              dec -> soft    8
+   sb_rd_bins             soft -> dec    Z*SB    cell j of the column in bits [j*SB +: SB]
+   sb_rd_nbits            soft -> dec    Z       bit 0 of the neighbor buffer
+   map_valid              dec -> llr     1       Z cells, result two cycles later
+   map_sel                dec -> llr     3
+   map_buf                dec -> llr     2       buffer whose calibrated table is used
+   map_defect             dec -> llr     2
+   map_col                dec -> llr     8
+   map_bins               dec -> llr     Z*SB
+   map_nbits              dec -> llr     Z
+   map_llr                llr -> dec     Z*5     cell j in bits [j*5 +: 5]
+   tally_valid            dec -> llr     1       one column of the final pass
+   tally_start            dec -> llr     1       first column: clear the buffer's tally
+   tally_buf, tally_defect, tally_col, tally_bins, tally_nbits
+   tally_dec              dec -> llr     Z       decisions
+   ob_req                 dec -> obuf    1       request an output slot
+   ob_gnt                 obuf -> dec    1
+   ob_gnt_slot            obuf -> dec    1
+   ob_wr_valid            dec -> obuf    1       one information column
+   ob_wr_slot             dec -> obuf    1
+   ob_wr_col              dec -> obuf    7
+   ob_wr_data             dec -> obuf    Z
+   ob_cancel              dec -> obuf    1       free the slot, decode abandoned
+   ob_crc_valid           obuf -> dec    1       event after the last column
+   ob_crc_ok              obuf -> dec    1
+
+DRAM writer, flow sequencer and completions
+-------------------------------------------
+
+.. code-block:: text
+
+   wr_valid, wr_ready     flow -> axi    1, 1    write request
+   wr_ctx, wr_gen
+   wr_slot                flow -> axi    1
+   wr_addr                flow -> axi    48
+   commit_req             axi -> flow    1       the writer wants to raise AWVALID for (commit_ctx, commit_gen)
+   commit_ctx, commit_gen
+   commit_ack             flow -> axi    1       one cycle later
+   commit_ok              flow -> axi    1       1: committed, 0: the context moved on, drop the write and free the slot
+   wr_done_valid          axi -> flow    1       event after the write response
+   wr_done_ctx, wr_done_gen
+   wr_done_ok             axi -> flow    1
+   ob_rd_valid            axi -> obuf    1       read one 128-bit beat, data two cycles later
+   ob_rd_slot, ob_rd_beat
+   ob_rd_data             obuf -> axi    128
+   ob_free_valid          axi -> obuf    1
+   ob_free_slot           axi -> obuf    1
+   cq_valid, cq_ready     flow -> cpl    1, 1    completion record
+   cq_record              flow -> cpl    256     beats 0 to 3, latency field zero
+   cq_accept_time         flow -> cpl    32      cycle counter at acceptance
+   cycle_count            flow -> *      32      free-running cycle counter
+
+Once ``commit_ok`` is given the flow sequencer no longer lets a deadline or abort end the job, and the writer raises
+``m_axi_awvalid`` the next cycle.
+
+Flow sequencer and threshold calibration
+----------------------------------------
+
+.. code-block:: text
+
+   bias_req_valid         flow -> cal    1       after a failed decode
+   bias_req_ctx, bias_req_gen
+   bias_req_ptype         flow -> cal    2
+   bias_req_offsets       flow -> cal    32
+   bias_req_cnt01         flow -> cal    16
+   bias_req_cnt10         flow -> cal    16
+   bias_rsp_valid         cal -> flow    1       event, a few cycles later, in request order
+   bias_rsp_ctx, bias_rsp_gen
+   bias_rsp_offsets       cal -> flow    32
+
+Status
+------
+
+``erf_regs`` reads ``busy_contexts[8]`` and ``flow_idle`` from the flow sequencer, ``dec_busy`` from the decoder,
+``writer_idle`` and ``guard_active`` from the writer, and ``quarantine_active`` from the read issuer.
