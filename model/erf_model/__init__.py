@@ -1,0 +1,1 @@
+"""Suhl-ERF reference model."""

@@ -1,0 +1,162 @@
+"""Command-line entry of the reference model."""
+
+import argparse
+import glob
+import os
+import sys
+import time
+
+import numpy as np
+
+from . import bp, cases, code, decoder, encode, nand
+
+
+def command_code(args):
+    table = code.build(args.circ)
+    os.makedirs(args.out, exist_ok=True)
+    prefix = os.path.join(args.out, f"code{args.circ}")
+    table.write_hex(prefix)
+    np.save(prefix + ".npy", table.as_record())
+    print(f"wrote {prefix}_p1.hex, {prefix}_p2.hex, {prefix}.npy")
+    print(f"length-4 cycles: {code.count_four_cycles(table)}")
+    print("depth  stalls/iteration (shipped)  stalls/iteration (pass 2 in pass-1 order, shuffled pass 1)")
+    rng = np.random.default_rng(1)
+    shuffled = code.Code(args.circ, np.array([rng.permutation(row) for row in table.columns]), table.shifts,
+                         np.tile(np.arange(code.PER_LAYER), (code.LAYERS, 1)))
+    for depth in range(6, 13):
+        shipped = code.scoreboard_stalls(table, depth, 4)
+        poor = code.scoreboard_stalls(shuffled, depth, 4)
+        print(f"{depth:5d}  {int(shipped[-1]):27d}  {int(poor[-1]):d}")
+
+
+def command_case(args):
+    for path in args.files:
+        results = cases.run_file(path, args.out)
+        name = os.path.splitext(os.path.basename(path))[0]
+        outcomes = ", ".join(f"{r.completion.summary()['outcome']}/{r.completion.summary()['reason']}"
+                             for r in results)
+        print(f"{name}: {len(results)} completions ({outcomes})")
+
+
+def command_cases(args):
+    args.files = sorted(glob.glob(os.path.join(args.folder, "*.json")))
+    if not args.files:
+        print(f"no case files in {args.folder}", file=sys.stderr)
+        return 1
+    command_case(args)
+    return 0
+
+
+def command_decode(args):
+    enc = encode.encoder(args.circ)
+    rng = np.random.default_rng(args.seed)
+    word = enc.encode_page(encode.random_page(args.circ, rng))
+    received = word ^ (rng.random(word.size) < args.ber).astype(np.uint8)
+    table = np.array([args.llr, -args.llr] + [0] * 14)
+    start = time.perf_counter()
+    result = decoder.decode(enc.code, table, received, limit=args.limit, offset=args.offset,
+                            trace=args.trace is not None)
+    elapsed = time.perf_counter() - start
+    print(f"errors {int((received != word).sum())} first_weight {result.first_weight} converged {result.converged} "
+          f"iterations {result.iterations} c01 {result.c01} c10 {result.c10} "
+          f"correct {bool((result.decisions == word).all())} seconds {elapsed:.3f}")
+    if args.trace:
+        decoder.write_trace(result, args.trace)
+
+
+def command_measure(args):
+    enc = encode.encoder(args.circ)
+    rng = np.random.default_rng(7)
+    table = np.array([10, -10] + [0] * 14)
+    word = enc.encode_page(encode.random_page(args.circ, rng))
+    noisy = word ^ (rng.random(word.size) < 0.02).astype(np.uint8)
+    start = time.perf_counter()
+    result = decoder.decode(enc.code, table, noisy, limit=10)
+    print(f"Z={args.circ} decode of {result.iterations} iterations: {time.perf_counter() - start:.3f} s")
+    print("raw BER   pages  converged  mean iterations  max iterations  (hard input, limit 30, offset 1)")
+    for ber in args.ber:
+        iterations, good = [], 0
+        for _ in range(args.pages):
+            received = word ^ (rng.random(word.size) < ber).astype(np.uint8)
+            result = decoder.decode(enc.code, table, received, limit=30)
+            if result.converged and (result.decisions == word).all():
+                good += 1
+                iterations.append(result.iterations)
+        mean = f"{np.mean(iterations):.1f}" if iterations else "-"
+        peak = f"{max(iterations)}" if iterations else "-"
+        print(f"{ber:7.4f}  {args.pages:5d}  {good:9d}  {mean:>15}  {peak:>14}")
+    print("floating-point sum-product, ideal soft-7 LLRs on a worn block (lower page)")
+    params = nand.BlockParams(seed=5, wordlines=2, programmed=2, pe_cycles=4000, retention=40, coupling=8)
+    block = nand.build_block(args.circ, params)
+    voltage = block.images[0].astype(np.int64)
+    for center in ([0, 0, 0, 0], [-2, -18, 0, 0]):
+        bins = nand.soft_bins(voltage, nand.LOWER, center, 6, 7)
+        llr = bp.ideal_bin_llrs(nand.LOWER, center, 6, 7, params.pe_cycles, params.retention, params.coupling)
+        result = bp.decode(enc.code, llr[bins])
+        errors = int(((bins >= 4) != block.codewords[(0, nand.LOWER)]).sum())
+        print(f"center {center}: hard errors {errors}, converged {result.converged} in {result.iterations}")
+
+
+def command_image(args):
+    params = nand.BlockParams(seed=args.seed, wordlines=args.wordlines, programmed=args.programmed,
+                              pe_cycles=args.pe_cycles, retention=args.retention, coupling=args.coupling)
+    block = nand.build_block(args.circ, params, (args.channel, args.die, args.plane, args.block))
+    os.makedirs(args.out, exist_ok=True)
+    for wordline, image in enumerate(block.images):
+        nand.write_image(os.path.join(args.out, f"wl{wordline}.hex"), image)
+    for (wordline, page_type), page in sorted(block.pages.items()):
+        with open(os.path.join(args.out, f"wl{wordline}_page{page_type}.bin"), "wb") as handle:
+            handle.write(page)
+    print(f"wrote {len(block.images)} wordline images to {args.out}")
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(prog="python3 -m erf_model")
+    sub = parser.add_subparsers(dest="command", required=True)
+
+    p = sub.add_parser("code", help="write the code table and count scoreboard stalls")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--out", default="build/model")
+    p.set_defaults(handler=command_code)
+
+    p = sub.add_parser("case", help="generate the files of test cases")
+    p.add_argument("files", nargs="+")
+    p.add_argument("--out", default="build/cases")
+    p.set_defaults(handler=command_case)
+
+    p = sub.add_parser("cases", help="generate every case in a folder")
+    p.add_argument("folder", nargs="?", default="dv/tests/cases")
+    p.add_argument("--out", default="build/cases")
+    p.set_defaults(handler=command_cases)
+
+    p = sub.add_parser("decode", help="decode one random page with hard input")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--ber", type=float, default=0.004)
+    p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--limit", type=int, default=30)
+    p.add_argument("--offset", type=int, default=1)
+    p.add_argument("--llr", type=int, default=10)
+    p.add_argument("--trace", help="write per-layer APP checksums to this file")
+    p.set_defaults(handler=command_decode)
+
+    p = sub.add_parser("measure", help="decoder speed and iterations against raw bit error rate")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--pages", type=int, default=20)
+    p.add_argument("--ber", type=float, nargs="+", default=[0.001, 0.002, 0.004, 0.006, 0.008, 0.010])
+    p.set_defaults(handler=command_measure)
+
+    p = sub.add_parser("image", help="write the wordline images of one block")
+    p.add_argument("--circ", type=int, default=64, choices=code.CIRC_SIZES)
+    p.add_argument("--seed", type=int, default=1)
+    for name, default in (("channel", 0), ("die", 0), ("plane", 0), ("block", 0), ("wordlines", 4),
+                          ("programmed", 4), ("pe-cycles", 0), ("retention", 0), ("coupling", 0)):
+        p.add_argument(f"--{name}", type=int, default=default)
+    p.add_argument("--out", default="build/model/image")
+    p.set_defaults(handler=command_image)
+
+    args = parser.parse_args(argv)
+    return args.handler(args) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,180 @@
+"""Test-case files: from a case description to stimulus, die images and expected results."""
+
+import json
+import os
+
+import numpy as np
+
+from . import code as code_module
+from . import flow, nand, regs
+
+DEFAULT_HARD_TABLE = [10, -10]
+
+
+def _number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+def apb_setup(case, z):
+    """APB writes that load every table the case uses, then the limits, TABLE_VALID and CTRL."""
+    writes = code_module.build(z).apb_writes()
+
+    programs = case.get("programs", {})
+    for program, steps in sorted(programs.items(), key=lambda item: int(item[0])):
+        for index in range(16):
+            word = regs.step_word(steps[index]) if index < len(steps) else 0
+            base = regs.PROGRAMS + ((int(program) * 16 + index) * 2) * 4
+            writes += [(base, word & 0xFFFFFFFF), (base + 4, word >> 32)]
+
+    offset_sets = case.get("offset_sets", {})
+    for number in range(32):
+        for page_type in range(4):
+            offsets = offset_sets.get(str(number), {}).get(str(page_type), [0, 0, 0, 0])
+            writes.append((regs.OFFSET_SETS + (number * 4 + page_type) * 4, regs.pack_offsets(offsets)))
+
+    tables = {"0": DEFAULT_HARD_TABLE}
+    tables.update(case.get("llr_tables", {}))
+    for table in range(6):
+        values = list(tables.get(str(table), [])) + [0] * 16
+        for group in range(4):
+            word = sum((values[group * 4 + b] & 0x1F) << (8 * b) for b in range(4))
+            writes.append((regs.LLR + (table * 4 + group) * 4, word))
+
+    bias = case.get("bias", {})
+    for page_type in range(4):
+        for threshold in range(4):
+            values = list(bias.get(str(page_type), {}).get(str(threshold), [])) + [0] * 16
+            for group in range(4):
+                word = sum((values[group * 4 + b] & 0xFF) << (8 * b) for b in range(4))
+                writes.append((regs.BIAS + (page_type * 16 + threshold * 4 + group) * 4, word))
+
+    for channel, die, plane, page_type, offsets in case.get("retry_state", []):
+        writes.append((regs.RETRY + regs.retry_index(channel, die, plane, page_type) * 4,
+                       regs.pack_offsets(offsets)))
+
+    n = 144 * z
+    for slot, bitlines in sorted(case.get("defects", {}).items()):
+        bits = np.zeros(n, dtype=np.int64)
+        bits[list(bitlines)] = 1
+        for word in range(n // 32):
+            value = int((bits[32 * word:32 * word + 32] << np.arange(32)).sum())
+            writes.append((regs.DEFECT + 0x2000 * int(slot) + 4 * word, value))
+
+    registers = case.get("registers", {})
+    for name in ("ERASED_LIMIT", "ZERO_LIMIT", "SYND_LIMIT", "DEC_OFFSET"):
+        if name in registers:
+            writes.append((regs.REGISTER_NAMES[name], _number(registers[name])))
+    valid = 0x1F | (0x20 if case.get("retry_state") else 0) | (0x80 if case.get("defects") else 0)
+    writes.append((regs.TABLE_VALID, _number(registers.get("TABLE_VALID", valid))))
+    writes.append((regs.CTRL, _number(registers.get("CTRL", 1))))
+    return writes
+
+
+def _check_expectations(name, results, expect):
+    for index, wanted in enumerate(expect):
+        if index >= len(results):
+            raise AssertionError(f"{name}: completion {index} expected but not produced")
+        summary = results[index].completion.summary()
+        for key, value in wanted.items():
+            if summary[key] != value:
+                raise AssertionError(f"{name}: completion {index} {key} is {summary[key]}, case expects {value}")
+    if len(expect) != len(results):
+        raise AssertionError(f"{name}: {len(results)} completions, case expects {len(expect)}")
+
+
+def run(case, out_dir, name="case"):
+    """Generate the files of one case into out_dir; returns the job results in completion order."""
+    z = int(case.get("circ", 64))
+    os.makedirs(os.path.join(out_dir, "images"), exist_ok=True)
+    registers = regs.Registers(z)
+    dies = flow.DieArray(z, case.get("dies", []))
+    engine = flow.Engine(z, registers, dies)
+    stimulus = []
+
+    def apb(address, data):
+        error = 0 if registers.write(address, data) else 1
+        stimulus.append(f"apb {address:04x} {data:08x} {error}")
+
+    for address, data in apb_setup(case, z):
+        apb(address, data)
+
+    faults = {}
+    results = []
+    job_number = 0
+    pending = False
+    for item in case.get("jobs", []):
+        if "apb" in item:
+            for address, data in item["apb"]:
+                apb(_number(address), _number(data))
+            continue
+        if "raw" in item:
+            beats = [(int(t), _number(d)) for t, d in item["raw"]]
+        else:
+            beats = flow.job_beats(item)
+        for fault in case.get("faults", []):
+            if fault["job"] == job_number:
+                faults[engine.read_number + fault["read"]] = fault["kind"]
+        engine.faults = dict(faults)
+        produced, pending = engine.feed(beats)
+        results += produced
+        for tlast, data in beats:
+            stimulus.append(f"job {tlast} {data:016x}")
+        stimulus.append(f"wait {len(results)}")
+        job_number += 1
+    if pending:
+        raise ValueError(f"{name}: the job stream ends inside a job")
+
+    _write_lines(os.path.join(out_dir, "stimulus.txt"), stimulus)
+    _write_dies(case, dies, out_dir)
+    _write_lines(os.path.join(out_dir, "faults.txt"), [f"{number} {kind}" for number, kind in sorted(faults.items())])
+    code_module.build(z).write_hex(os.path.join(out_dir, "code"))
+
+    completions, reads, pages = [], [], []
+    for index, result in enumerate(results):
+        completions += [f"{beat:016x}" for beat in result.completion.beats()]
+        reads += [f"{index} {address:016x} {offsets:016x}" for address, offsets in result.reads]
+        if result.dram is not None:
+            address, page = result.dram
+            pages.append(f"page {index} {address:012x}")
+            pages += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
+    _write_lines(os.path.join(out_dir, "expected_cpl.hex"), completions)
+    _write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
+    _write_lines(os.path.join(out_dir, "expected_dram.txt"), pages)
+    _write_lines(os.path.join(out_dir, "manifest.txt"), [
+        f"circ {z}", f"completions {len(results)}", f"reads {sum(len(r.reads) for r in results)}",
+        f"pages {sum(r.dram is not None for r in results)}", f"faults {len(faults)}"])
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump([r.completion.summary() for r in results], handle, indent=1)
+        handle.write("\n")
+
+    _check_expectations(name, results, case.get("expect", []))
+    return results
+
+
+def _write_lines(path, lines):
+    with open(path, "w") as handle:
+        handle.writelines(line + "\n" for line in lines)
+
+
+def _write_dies(case, dies, out_dir):
+    lines = []
+    for die in case.get("dies", []):
+        dead = die.get("dead") or "none"
+        lines.append(f"die {die['channel']} {die['die']} {dead} {die.get('disturb_reads', 0)} "
+                     f"{die.get('disturb_step', 0)}")
+    for (channel, die, plane, block), content in sorted(dies.blocks.items()):
+        for wordline, image in enumerate(content.images):
+            relative = f"images/c{channel}_d{die}_p{plane}_b{block}_w{wordline}.hex"
+            nand.write_image(os.path.join(out_dir, relative), image)
+            lines.append(f"image {channel} {die} {plane} {block} {wordline} {relative}")
+    _write_lines(os.path.join(out_dir, "dies.txt"), lines)
+
+
+def load(path):
+    with open(path) as handle:
+        return json.load(handle)
+
+
+def run_file(path, out_root):
+    name = os.path.splitext(os.path.basename(path))[0]
+    return run(load(path), os.path.join(out_root, name), name)

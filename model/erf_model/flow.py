@@ -1,0 +1,381 @@
+"""Flow model of the hard-retry path: jobs, steps, reads, decodes and completion records."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import code as code_module
+from . import crc, decoder, nand, regs
+
+OUTCOME = {"corrected": 0, "rebuilt": 1, "erased": 2, "uncorrectable": 3, "bad_job": 4, "timeout": 5,
+           "aborted": 6, "dram_error": 7}
+REASON = {"none": 0, "exhausted": 1, "budget": 2, "dead_die": 3, "raid_member": 4, "field": 5, "tlast": 6,
+          "align": 7, "unloaded": 8, "not_in_group": 9, "bad_step": 10}
+RESULT = {"decode_ok": 0, "decode_fail": 1, "crc_fail": 2, "packet_rerun": 3, "packet_fail": 4,
+          "fail_status": 5, "erased": 6, "all_zero": 7, "budget": 8, "sweep_ok": 9, "sweep_edge": 10,
+          "early_raid": 11, "member_fail": 12, "abandoned": 13, "cal_ok": 14, "read_ok": 15}
+
+END_TARGET = 16
+HARD_TABLE = 0
+
+
+# job descriptor
+
+JOB_FIELDS = {
+    "tag": (0, 0, 16), "program": (0, 16, 3), "channel": (0, 20, 4), "die": (0, 24, 3), "plane": (0, 28, 1),
+    "page_type": (0, 30, 2), "block": (0, 32, 16), "wordline": (0, 48, 12),
+    "deadline": (1, 0, 32), "budget": (1, 32, 6), "defect": (1, 40, 2), "dram": (2, 0, 48),
+}
+JOB_USED = [0, 0, 0]
+for _beat, _low, _width in JOB_FIELDS.values():
+    JOB_USED[_beat] |= ((1 << _width) - 1) << _low
+
+
+def job_beats(job):
+    """(tlast, data) beats of a job from a dict of named fields; tlast lists the flag of each beat sent."""
+    beats = [0, 0, 0]
+    for name, (beat, low, width) in JOB_FIELDS.items():
+        value = int(job.get(name, 0), 0) if isinstance(job.get(name, 0), str) else int(job.get(name, 0))
+        if not 0 <= value < (1 << width):
+            raise ValueError(f"job field {name} = {value}")
+        beats[beat] |= value << low
+    for beat, extra in enumerate(job.get("reserved", [0, 0, 0])):
+        beats[beat] |= int(extra, 0) if isinstance(extra, str) else int(extra)
+    flags = job.get("tlast", [0, 0, 1])
+    return [(int(flag), beats[beat]) for beat, flag in enumerate(flags)]
+
+
+def job_fields(beats):
+    values = {}
+    for name, (beat, low, width) in JOB_FIELDS.items():
+        values[name] = (beats[beat] >> low) & ((1 << width) - 1)
+    return values
+
+
+# completion record
+
+@dataclass
+class Completion:
+    tag: int
+    outcome: int
+    reason: int = 0
+    reads: int = 0
+    iterations: int = 0
+    weight_valid: int = 0
+    steps: int = 0
+    weight: int = 0
+    c01: int = 0
+    c10: int = 0
+    offsets: list = field(default_factory=lambda: [0, 0, 0, 0])
+    last_step: int = 0
+    decodes: int = 0
+    trace: list = field(default_factory=list)
+
+    def beats(self):
+        trace = 0
+        for position, (step, result) in enumerate(self.trace[:8]):
+            trace |= ((step << 4) | result) << (8 * position)
+        return [
+            (self.tag | (self.outcome << 16) | (self.reason << 20) | (self.reads << 24)
+             | (self.iterations << 32) | (self.weight_valid << 37) | (min(self.steps, 255) << 40)
+             | (min(self.weight, 0xFFFF) << 48)),
+            (min(self.c01, 0xFFFF) << 32) | (min(self.c10, 0xFFFF) << 48),
+            regs.pack_offsets(self.offsets) | (self.last_step << 32) | (min(self.decodes, 255) << 40),
+            trace,
+        ]
+
+    def summary(self):
+        name = {v: k for k, v in OUTCOME.items()}[self.outcome]
+        reason = {v: k for k, v in REASON.items()}[self.reason]
+        return {"tag": self.tag, "outcome": name, "reason": reason, "reads": self.reads,
+                "iterations": self.iterations, "first_weight": self.weight if self.weight_valid else None,
+                "steps": self.steps, "decodes": self.decodes, "c01": self.c01, "c10": self.c10,
+                "offsets": list(self.offsets), "last_step": self.last_step,
+                "trace": [[s, {v: k for k, v in RESULT.items()}[r]] for s, r in self.trace]}
+
+
+# read descriptors
+
+def descriptor(kind, level, channel, die, plane, page_type, block, wordline, offsets, tag=0):
+    address = (tag | (kind << 6) | (level << 7) | (channel << 10) | (die << 14) | (plane << 17)
+               | (page_type << 18) | (block << 20) | (wordline << 36))
+    offsets_beat = (1 << 63) | tag | (regs.pack_offsets(offsets) << 8)
+    return address, offsets_beat
+
+
+def parse_descriptor(address, offsets_beat):
+    return {"tag": address & 0x3F, "kind": (address >> 6) & 1, "level": (address >> 7) & 7,
+            "channel": (address >> 10) & 0xF, "die": (address >> 14) & 7, "plane": (address >> 17) & 1,
+            "page_type": (address >> 18) & 3, "block": (address >> 20) & 0xFFFF,
+            "wordline": (address >> 36) & 0xFFF, "offsets": regs.unpack_offsets(offsets_beat >> 8)}
+
+
+# die array
+
+class DieArray:
+    """Dies as the die model serves them: images, read counters, dead dies."""
+
+    def __init__(self, z, dies):
+        self.z = z
+        self.dies = {}
+        self.blocks = {}
+        self.counters = {}
+        for die in dies:
+            key = (die["channel"], die["die"])
+            self.dies[key] = {"dead": die.get("dead"), "disturb_reads": die.get("disturb_reads", 0),
+                              "disturb_step": die.get("disturb_step", 0)}
+            for block in die.get("blocks", []):
+                params = nand.BlockParams.from_dict(block)
+                address = (die["channel"], die["die"], block.get("plane", 0), block["block"])
+                self.blocks[address] = nand.build_block(z, params, address)
+
+    def sense(self, read):
+        """Response class and bits of one read: 'good' with bits, or 'fail'."""
+        key = (read["channel"], read["die"])
+        die = self.dies.get(key, {"dead": None, "disturb_reads": 0, "disturb_step": 0})
+        if die["dead"] == "fail":
+            return "fail", None
+        n = 144 * self.z
+        if die["dead"] == "zero":
+            return "good", np.zeros(n, dtype=np.uint8)
+        address = (read["channel"], read["die"], read["plane"], read["block"])
+        block = self.blocks.get(address)
+        if block is None or read["wordline"] >= block.images.shape[0]:
+            return "fail", None
+        before = self.counters.get(address, 0)
+        self.counters[address] = before + 1
+        if read["kind"] == 0 and read["page_type"] > 2 or read["kind"] == 1 and not 1 <= read["level"] <= 7:
+            return "fail", None
+        voltage = nand.disturbed(block.images[read["wordline"]], before, die["disturb_reads"], die["disturb_step"])
+        if read["kind"] == 1:
+            return "good", nand.level_sense(voltage, read["level"], read["offsets"][0])
+        return "good", nand.page_read(voltage, read["page_type"], read["offsets"])
+
+    def expected_page(self, job):
+        address = (job["channel"], job["die"], job["plane"], job["block"])
+        return self.blocks[address].pages.get((job["wordline"], job["page_type"]))
+
+
+# engine
+
+class Dead(Exception):
+    pass
+
+
+@dataclass
+class JobResult:
+    completion: Completion
+    reads: list = field(default_factory=list)
+    dram: tuple = None
+
+
+def log_bin(value):
+    return int(value + 1).bit_length() - 1
+
+
+def bias_bin(c01, c10):
+    return max(-8, min(7, log_bin(c01) - log_bin(c10))) + 8
+
+
+class Engine:
+    def __init__(self, z, registers, dies, faults=None):
+        self.z = z
+        self.regs = registers
+        self.dies = dies
+        self.faults = dict(faults or {})
+        self.read_number = 0
+        self._code_key = None
+        self._code = None
+        self._collected = []
+        self._discarding = False
+
+    # job stream
+
+    def feed(self, beats):
+        """Completions for more (tlast, data) job beats, in acceptance order.
+
+        Returns the results and whether the stream stops inside a job or a discard.
+        """
+        results = []
+        for tlast, data in beats:
+            if self._discarding:
+                self._discarding = not tlast
+                continue
+            self._collected.append(data)
+            if tlast and len(self._collected) < 3:
+                results.append(self._bad(self._collected[0], "tlast"))
+                self._collected = []
+            elif len(self._collected) == 3:
+                if not tlast:
+                    results.append(self._bad(self._collected[0], "tlast"))
+                    self._discarding = True
+                else:
+                    results.append(self.run_job(self._collected))
+                self._collected = []
+        return results, bool(self._collected) or self._discarding
+
+    def _bad(self, beat0, reason):
+        return JobResult(Completion(tag=beat0 & 0xFFFF, outcome=OUTCOME["bad_job"], reason=REASON[reason]))
+
+    def validate(self, beats):
+        job = job_fields(beats)
+        r = self.regs
+        if not (r["CTRL"] & 1) or (r["TABLE_VALID"] & 0x1F) != 0x1F or (job["defect"] in (1, 2) and not r.valid(7)):
+            return "unloaded"
+        if any(beats[b] & ~JOB_USED[b] for b in range(3)) or job["budget"] == 0 or job["deadline"] == 0 \
+                or job["defect"] == 3:
+            return "field"
+        if job["dram"] % (16 * self.z):
+            return "align"
+        return None
+
+    def code(self):
+        key = (self.regs.code_p1.tobytes(), self.regs.code_p2.tobytes())
+        if key != self._code_key:
+            self._code_key = key
+            self._code = code_module.from_words(self.z, self.regs.code_p1, self.regs.code_p2)
+            # The engine does not check the pass-2 order, so a case that breaks it has no defined result.
+            for layer in range(code_module.LAYERS):
+                if sorted(self._code.write_order[layer].tolist()) != list(range(code_module.PER_LAYER)):
+                    raise ValueError(f"pass-2 order of layer {layer} is not a permutation")
+        return self._code
+
+    # one job
+
+    def run_job(self, beats):
+        reason = self.validate(beats)
+        if reason:
+            return self._bad(beats[0], reason)
+        job = job_fields(beats)
+        state = _Context(job)
+        if self.regs.valid(5):
+            index = regs.retry_index(job["channel"], job["die"], job["plane"], job["page_type"])
+            state.offsets = regs.unpack_offsets(int(self.regs.retry[index]))
+        try:
+            outcome, reason_name = self._program(job, state)
+        except Dead:
+            outcome, reason_name = "uncorrectable", "dead_die"
+        completion = Completion(
+            tag=job["tag"], outcome=OUTCOME[outcome], reason=REASON[reason_name], reads=state.reads,
+            iterations=state.iterations, weight_valid=int(state.first_weight is not None),
+            steps=state.steps, weight=state.first_weight or 0, c01=state.c01, c10=state.c10,
+            offsets=list(state.offsets), last_step=state.last_step, decodes=state.decodes,
+            trace=list(reversed(state.trace)))
+        return JobResult(completion, state.descriptors, state.dram)
+
+    def _program(self, job, state):
+        step = 0
+        while True:
+            if step >= END_TARGET:
+                return "uncorrectable", "exhausted"
+            word = self.regs.step(job["program"], step)
+            if not regs.step_valid(word):
+                return "bad_job", "bad_step"
+            fields = regs.step_fields(word)
+            if fields["op"] == regs.OPCODES["end"]:
+                return "uncorrectable", "exhausted"
+            if fields["op"] != regs.OPCODES["hard"]:
+                raise NotImplementedError(f"opcode {fields['op']} is outside the hard-retry model")
+            outcome = self._hard(job, state, step, fields)
+            if outcome is not None:
+                return outcome
+            step = fields["fail"]
+
+    def _hard(self, job, state, step, fields):
+        """One hard-retry step; returns a final (outcome, reason) or None to take the failure target."""
+        packet_errors = 0
+        while True:
+            if job["budget"] - state.reads < 1:
+                state.trace.append((step, RESULT["budget"]))
+                return "uncorrectable", "budget"
+            state.steps += 1
+            state.last_step = step
+            if not fields["adaptive"]:
+                state.offsets = self.regs.offset_set(fields["oset"], job["page_type"])
+            kind, bits = self._read(job, state)
+            if kind in ("short", "long"):
+                packet_errors += 1
+                if packet_errors == 1:
+                    state.trace.append((step, RESULT["packet_rerun"]))
+                    continue
+                state.trace.append((step, RESULT["packet_fail"]))
+                return None
+            if kind == "fail":
+                state.trace.append((step, RESULT["fail_status"]))
+                return self._escalate(job)
+            zeros = int((bits == 0).sum())
+            ones = bits.size - zeros
+            if zeros < self.regs["ERASED_LIMIT"]:
+                state.trace.append((step, RESULT["erased"]))
+                return "erased", "none"
+            if ones < self.regs["ZERO_LIMIT"]:
+                state.trace.append((step, RESULT["all_zero"]))
+                return self._escalate(job)
+            return self._decode(job, state, step, fields, bits)
+
+    def _read(self, job, state):
+        read = {"kind": 0, "level": 0, "offsets": list(state.offsets)}
+        read.update({k: job[k] for k in ("channel", "die", "plane", "page_type", "block", "wordline")})
+        state.descriptors.append(descriptor(0, 0, job["channel"], job["die"], job["plane"], job["page_type"],
+                                            job["block"], job["wordline"], state.offsets))
+        state.reads += 1
+        number = self.read_number
+        self.read_number += 1
+        kind, bits = self.dies.sense(read)
+        return self.faults.get(number, kind), bits
+
+    def _escalate(self, job):
+        for index in range(16):
+            if regs.step_fields(self.regs.step(job["program"], index))["op"] == regs.OPCODES["raid"]:
+                raise NotImplementedError("RAID steps are outside the hard-retry model")
+        raise Dead()
+
+    def _decode(self, job, state, step, fields, bits):
+        defect = None
+        if job["defect"] in (1, 2):
+            defect = self.regs.defect[job["defect"] - 1]
+        first = state.first_weight is None
+        result = decoder.decode(self.code(), self.regs.llr[HARD_TABLE], bits, defect, reads=1,
+                                limit=fields["iter"], offset=self.regs["DEC_OFFSET"],
+                                early_limit=self.regs["SYND_LIMIT"] if first else None)
+        state.decodes += 1
+        state.iterations = result.iterations
+        state.c01, state.c10 = result.c01, result.c10
+        if first:
+            state.first_weight = result.first_weight
+        if result.escalated:
+            state.trace.append((step, RESULT["early_raid"]))
+            return self._escalate(job)
+        if result.converged:
+            page = crc.page_from_bits(result.decisions[:128 * self.z])
+            if crc.good(page):
+                state.trace.append((step, RESULT["decode_ok"]))
+                state.dram = (job["dram"], page)
+                if self.regs.valid(5):
+                    index = regs.retry_index(job["channel"], job["die"], job["plane"], job["page_type"])
+                    self.regs.retry[index] = regs.pack_offsets(state.offsets)
+                return "corrected", "none"
+            state.trace.append((step, RESULT["crc_fail"]))
+        else:
+            state.trace.append((step, RESULT["decode_fail"]))
+        r = bias_bin(result.c01, result.c10)
+        state.offsets = [max(-128, min(127, state.offsets[k] + int(self.regs.bias[job["page_type"], k, r])))
+                         for k in range(4)]
+        return None
+
+
+@dataclass
+class _Context:
+    job: dict
+    offsets: list = field(default_factory=lambda: [0, 0, 0, 0])
+    reads: int = 0
+    steps: int = 0
+    last_step: int = 0
+    decodes: int = 0
+    iterations: int = 0
+    first_weight: int = None
+    c01: int = 0
+    c10: int = 0
+    trace: list = field(default_factory=list)
+    descriptors: list = field(default_factory=list)
+    dram: tuple = None
