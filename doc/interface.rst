@@ -266,7 +266,7 @@ this list:
 
 1. ``TLAST`` on beat 0 or 1 ends the job there, reason *TLAST*. ``TLAST`` missing on beat 2 gives the same reason, and the
    beats up to and including the next ``TLAST`` are discarded.
-2. ``CTRL.ENABLE`` is clear, or one of ``TABLE_VALID`` bits 0 to 4 is clear, or a defect slot is named while bit 7 is clear:
+2. ``CTRL.ENABLE`` is clear, or one of ``TABLE_VALID`` bits 0 to 4 is clear, or a defect slot (field value 1 or 2) is named while bit 7 is clear:
    reason *unloaded*.
 3. A reserved bit is set, the budget or deadline is 0, or the defect slot field is 3: reason *field*.
 4. The DRAM address is not page-aligned: reason *align*.
@@ -317,7 +317,9 @@ on the offsets beat.
    * - 62:40, 7:6
      - zero
 
-A page read senses the page type's thresholds, threshold ``k`` moved by offset slot ``k``. A level sense senses one read
+A page read senses the page type's thresholds, threshold ``k`` moved by offset slot ``k``. The offsets beat always
+carries all four offsets of the read, including slots that the page type does not use. Offsets computed from a center and a
+delta saturate to -128 to 127. A level sense senses one read
 level moved by offset slot 0 and returns one bit per cell. The engine issues at most one read every two cycles and at most
 ``CAP[c]`` reads outstanding on channel ``c``. A read is outstanding from its address beat until the last beat of its
 response.
@@ -407,11 +409,16 @@ A completion record is four 64-bit beats with ``TLAST`` on the fourth. The compl
    * - 2
      - 47:40
      - decodes run (saturates at 255)
+   * - 2
+     - 55:48
+     - trace entries written (saturates at 255)
    * - 3
      - 63:0
      - step trace, eight entries of ``{step[3:0], result[3:0]}``, entry 0 in bits 7:0 the newest
 
-All other bits are zero. Trace entries that were never filled are zero.
+All other bits are zero. Trace entries that were never filled are zero. A step is *started* when its reads or its decode
+are posted. A rerun after a packet error is a new start of the same step. A step refused for budget is not started, but
+it does write a trace entry.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -588,10 +595,13 @@ job completes as uncorrectable, *budget*. The issuer checks the budget again bef
 exceed the budget.
 
 Packet errors. A short or long packet in a reading step reruns the step once, from a load, and only if the budget holds the
-whole step again. A second one in the same step takes the failure target. A fail status on a read of the job's own page, an
+whole step again. Otherwise the trace records the rerun and then *budget*, and the job completes as uncorrectable,
+*budget*. A second short or long packet in the same step takes the failure target. A fail status on a read of the job's own page, an
 all-zero page, and a first syndrome weight above ``SYND_LIMIT`` at the end of the first iteration of the job's first decode,
 are dead-die escalations. They jump to the first RAID step of the program, or without one complete as uncorrectable, *dead
-die*. An erased page completes as erased without a decode.
+die*. An erased page completes as erased without a decode. A page that is both erased and all-zero (possible only with very
+large limits) counts as erased. Early escalation on the weight wins even when the first iteration holds: the decode then
+reports one iteration, no corrections, and no bias is applied.
 
 Decodes. When a decode converges and its CRC is good, the page is written to DRAM and, after an OKAY or EXOKAY response, the
 job completes as corrected. A decode that converges with a bad CRC, or reaches its limit, is a failed decode.
@@ -645,6 +655,20 @@ to 31. ``sat`` saturates to -127 to 127. The offset ``b`` is ``DEC_OFFSET``.
 
 A converged decode writes the information cells to an output slot and checks the CRC. The decoder takes about 576 cycles per
 iteration when the table is ordered for it. Any valid table decodes to the same result, only slower.
+
+
+Stripe rebuild
+--------------
+
+A RAID step rebuilds the job's page from the other members of its stripe group. Each surviving member is read at the
+retry-state offsets of its own die into a landing buffer and hard-decoded. The decode's final pass only checks the member.
+A member counts when its decode converges and, except for the parity member, its CRC is good. Only then does a second pass of
+144 cycles XOR its corrected codeword into the accumulator. A member that fails is read once more if the budget allows,
+otherwise the job completes as uncorrectable, *RAID member*. A member bitmap keeps each member from counting twice. When all
+members are in, the accumulator is decoded as a hard input, and a success completes as rebuilt.
+
+A rebuild keeps its two landing buffers from its first member pair until its last member has been folded in. It holds its
+accumulator throughout and then waits only for reads and decodes, so the rule adds no wait cycle between resources.
 
 Registers
 ---------

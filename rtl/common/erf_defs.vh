@@ -125,6 +125,7 @@
 `define ERF_CPL_OFFSETS       31:0
 `define ERF_CPL_LAST_STEP     35:32
 `define ERF_CPL_DECODES       47:40
+`define ERF_CPL_TRACE_COUNT   55:48
 // beat 3, eight trace entries of {step, result}, entry 0 newest
 `define ERF_CPL_TRACE         63:0
 `define ERF_TRACE_ENTRIES     8
@@ -184,8 +185,7 @@
 `define ERF_STEP_READS        25:23
 `define ERF_STEP_EXTEND       26
 `define ERF_STEP_NEIGHBOR     27
-`define ERF_STEP_CALIBRATED   28
-`define ERF_STEP_RSVD_LO      31:29
+`define ERF_STEP_RSVD_LO      31:28
 `define ERF_STEP_DELTA        39:32
 `define ERF_STEP_THR_MASK     43:40
 `define ERF_STEP_SWEEP_STEP   51:44
