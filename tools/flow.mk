@@ -1,0 +1,167 @@
+# Commands of Poppy, gatesyn (lint), Verilator and slang for the Suhl-ERF Makefile
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+BUILD := $(ROOT)/build
+PYTHON ?= python3
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+VERILATOR ?= verilator
+SLANG ?= slang
+
+TOP := erf_top
+COMMON_TOP := erf_common_top
+RTL_LIST := rtl/erf.f
+ASAP7_LIST := rtl/erf_asap7.f
+COMMON_LIST := dv/unit/common/erf_common_top.f
+WAIVERS := rtl/lint_waivers.vlt
+ASAP7_MODELS := $(shell cd $(ROOT) && $(PYTHON) tools/flist.py $(ASAP7_LIST))
+
+# Shipped builds: CIRC, CONTEXTS, SOFT_BITS and STRIPE_MAX each at both ends of their tested range, the default, and
+# the macro build at the place-and-route size.
+CORNERS := $(foreach c,64 256,$(foreach x,4 32,$(foreach s,2 3,$(foreach r,4 31,c$(c)-x$(x)-s$(s)-r$(r)))))
+corner_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst -, ,$(1))))
+corner_params = CIRC=$(call corner_field,$(1),c) CONTEXTS=$(call corner_field,$(1),x) \
+  SOFT_BITS=$(call corner_field,$(1),s) STRIPE_MAX=$(call corner_field,$(1),r)
+LOW_CORNER := c64-x4-s2-r4
+ASAP7_PARAMS := CIRC=64
+LINT_BUILDS := default $(CORNERS) asap7
+ELAB_BUILDS := default $(LOW_CORNER) asap7
+
+# Modules that elaboration keeps as black boxes, such as a clock gate cell.
+ELAB_BLACKBOXES ?=
+
+SIM_TIMEOUT ?= 600
+
+# ---------------------------------------------------------------------------------------------------------------------
+# lint
+
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall
+# slang waivers, each with its reason
+# unused-but-set-net: the RAM wrappers collect the never-read pad bits of macro tiles in nets named unused_*, which
+# Verilator's UNUSEDSIGNAL check accepts by name and still checks for every other net.
+SLANG_WAIVERS := -Wno-unused-but-set-net
+SLANG_LINT = $(SLANG) --std 1364-2005 -Weverything -Werror --error-limit 0 $(SLANG_WAIVERS)
+
+# $(1) build name, $(2) top, $(3) file lists, $(4) parameters, $(5) prerequisite
+define lint_rules
+.PHONY: lint-verilator-$(1) lint-slang-$(1)
+lint-verilator-$(1): $(5)
+	@mkdir -p $(BUILD)/lint
+	@cd $(ROOT) && status=0; $(VERILATOR_LINT) --top-module $(2) $(addprefix -G,$(4)) $(addprefix -f ,$(3)) \
+	  $(WAIVERS) > $(BUILD)/lint/verilator-$(1).log 2>&1 || status=$$$$?; \
+	  if [ $$$$status -eq 0 ] && ! grep -q '^%' $(BUILD)/lint/verilator-$(1).log; then \
+	    echo "lint: Verilator $(1) clean"; \
+	  else \
+	    cat $(BUILD)/lint/verilator-$(1).log; echo "lint: Verilator $(1) FAILED (exit $$$$status)"; exit 1; \
+	  fi
+
+lint-slang-$(1): $(5)
+	@mkdir -p $(BUILD)/lint
+	@cd $(ROOT) && status=0; $(SLANG_LINT) --top $(2) $(addprefix -G ,$(4)) $(addprefix -f ,$(3)) \
+	  > $(BUILD)/lint/slang-$(1).log 2>&1 || status=$$$$?; \
+	  if [ $$$$status -eq 0 ] && grep -q '^Build succeeded: 0 errors, 0 warnings$$$$' $(BUILD)/lint/slang-$(1).log; then \
+	    echo "lint: slang $(1) clean"; \
+	  else \
+	    cat $(BUILD)/lint/slang-$(1).log; echo "lint: slang $(1) FAILED (exit $$$$status)"; exit 1; \
+	  fi
+endef
+
+build_params = $(if $(filter default,$(1)),,$(if $(filter asap7,$(1)),$(ASAP7_PARAMS),$(call corner_params,$(1))))
+build_lists = $(RTL_LIST) $(if $(filter asap7,$(1)),$(ASAP7_LIST))
+
+$(foreach b,$(LINT_BUILDS),$(eval $(call lint_rules,$(b),$(TOP),$(call build_lists,$(b)),$(call build_params,$(b)),top-check)))
+$(eval $(call lint_rules,common,$(COMMON_TOP),$(COMMON_LIST),,))
+$(eval $(call lint_rules,common-asap7,$(COMMON_TOP),$(COMMON_LIST) $(ASAP7_LIST),,))
+
+LINT_TARGETS := $(foreach b,$(LINT_BUILDS),lint-verilator-$(b) lint-slang-$(b))
+LINT_COMMON_TARGETS := $(foreach b,common common-asap7,lint-verilator-$(b) lint-slang-$(b))
+
+.PHONY: top-check
+top-check:
+	@cd $(ROOT) && if $(PYTHON) tools/flist.py $(RTL_LIST) | xargs grep -qsE '^\s*module\s+$(TOP)\b'; then true; else \
+	  echo "$(TOP) is not in any file of $(RTL_LIST) yet, so the full design cannot be checked."; \
+	  echo "make lint-common and make elab-common check the common blocks alone."; exit 1; fi
+
+# ---------------------------------------------------------------------------------------------------------------------
+# elaboration: gatesyn refuses latches, loops, undriven and multiply driven nets, and check_elab.py reads its report
+
+GATESYN_LINT = $(GATESYN) --run-record $(BUILD)/elab/$(1).json lint --top $(2) --rules chip --no-latches \
+  $(addprefix --blackbox ,$(ELAB_BLACKBOXES))
+
+# $(1) build name, $(2) top, $(3) file list, $(4) parameters, $(5) macros on, $(6) prerequisite
+define elab_rule
+.PHONY: elab-build-$(1)
+elab-build-$(1): $(6)
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/$(1).json $(BUILD)/elab/$(1).log
+	@cd $(ROOT) && status=0; $(call GATESYN_LINT,$(1),$(2)) $(addprefix -G ,$(4)) \
+	  $(if $(5),-D ERF_ASAP7_MACROS $(addprefix --ours ,$(ASAP7_MODELS))) -f $(3) \
+	  > $(BUILD)/elab/$(1).log 2>&1 || status=$$$$?; \
+	  $(PYTHON) tools/check_elab.py --name $(1) --log $(BUILD)/elab/$(1).log --record $(BUILD)/elab/$(1).json \
+	    --status $$$$status
+endef
+
+$(foreach b,$(ELAB_BUILDS),$(eval $(call elab_rule,$(b),$(TOP),$(RTL_LIST),$(call build_params,$(b)),$(filter asap7,$(b)),top-check)))
+$(eval $(call elab_rule,common,$(COMMON_TOP),$(COMMON_LIST),,,))
+$(eval $(call elab_rule,common-asap7,$(COMMON_TOP),$(COMMON_LIST),,yes,))
+
+ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-build-$(b))
+ELAB_COMMON_TARGETS := elab-build-common elab-build-common-asap7
+
+# ---------------------------------------------------------------------------------------------------------------------
+# simulation: one run per test and seed, judged by tools/judge_test.sh
+
+ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
+test_runs = $(foreach t,$(1),$(if $($(t)_SEEDS),$(foreach s,$($(t)_SEEDS),$(t)/$(s)),$(t)/none))
+
+POPPY_SIM = $(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $(addprefix +define+,$($(1)_DEFINES)) \
+  $(addprefix -G,$($(1)_PARAMS)) $(addprefix +,$($(1)_PLUSARGS)) --top $($(1)_TOP) --seed $(2) \
+  --two-state=random:$(2) --two-state-module $($(1)_DUT)
+
+# $(1) test, $(2) seed
+define sim_rule
+.PHONY: sim-$(1)-$(2)
+sim-$(1)-$(2):
+	@mkdir -p $(BUILD)/test/$(1)
+	@rm -f $(BUILD)/test/$(1)/seed$(2).log $(BUILD)/test/$(1)/seed$(2).result
+	@cd $(ROOT) && status=0; \
+	  if [ -n "$($(1)_FILES)" ] && [ -n "$($(1)_TOP)" ] && [ -n "$($(1)_DUT)" ]; then \
+	    timeout $(or $($(1)_TIMEOUT),$(SIM_TIMEOUT)) $(call POPPY_SIM,$(1),$(2)) \
+	      > $(BUILD)/test/$(1)/seed$(2).log 2>&1 || status=$$$$?; \
+	  else \
+	    echo "dv/tests.mk: $(1) needs $(1)_FILES, $(1)_TOP and $(1)_DUT" > $(BUILD)/test/$(1)/seed$(2).log; status=2; \
+	  fi; \
+	  tools/judge_test.sh $(1) $(2) $$$$status $(BUILD)/test/$(1)/seed$(2).log > $(BUILD)/test/$(1)/seed$(2).result; \
+	  cat $(BUILD)/test/$(1)/seed$(2).result
+endef
+
+$(foreach t,$(ALL_TESTS),$(foreach s,$($(t)_SEEDS),$(eval $(call sim_rule,$(t),$(s)))))
+
+# $(1) test
+define test_rule
+.PHONY: test-$(1)
+test-$(1): $(foreach s,$($(1)_SEEDS),sim-$(1)-$(s))
+	@cd $(ROOT) && tools/summarize_tests.sh $(BUILD)/test $(1) $(call test_runs,$(1))
+endef
+
+$(foreach t,$(ALL_TESTS),$(eval $(call test_rule,$(t))))
+
+UNIT_RUNS = $(foreach t,$(UNIT_TESTS),$(foreach s,$($(t)_SEEDS),sim-$(t)-$(s)))
+ALL_RUNS = $(foreach t,$(ALL_TESTS),$(foreach s,$($(t)_SEEDS),sim-$(t)-$(s)))
+
+# Reference model self-test, judged like a simulation run
+MODEL_SELFTEST_DIR := $(BUILD)/test/model_selftest
+
+.PHONY: sim-model_selftest-0
+sim-model_selftest-0:
+	@mkdir -p $(MODEL_SELFTEST_DIR)
+	@rm -f $(MODEL_SELFTEST_DIR)/seed0.log $(MODEL_SELFTEST_DIR)/seed0.result
+	@cd $(ROOT) && status=0; PYTHONPATH=model timeout $(SIM_TIMEOUT) $(PYTHON) -m erf_model.selftest \
+	  > $(MODEL_SELFTEST_DIR)/seed0.log 2>&1 || status=$$?; \
+	  if [ $$status -eq 0 ] && grep -qE '^[0-9]+ passed, 0 failed$$' $(MODEL_SELFTEST_DIR)/seed0.log; then \
+	    echo "PASS model_selftest"; \
+	  else \
+	    echo "FAIL model_selftest: exit $$status, $$(tail -1 $(MODEL_SELFTEST_DIR)/seed0.log | cut -c1-120)"; \
+	  fi > $(MODEL_SELFTEST_DIR)/seed0.result; \
+	  cat $(MODEL_SELFTEST_DIR)/seed0.result
