@@ -1,0 +1,50 @@
+# Suhl-ERF build and check targets. Tool commands live in tools/flow.mk, tests in dv/tests.mk.
+
+.DEFAULT_GOAL := help
+
+include dv/tests.mk
+include tools/flow.mk
+
+.PHONY: help lint lint-common elab elab-common test test-unit test-model clean
+.PHONY: coverage formal mutants synth pnr
+
+help:
+	@echo "make lint         lint every shipped build of erf_top"
+	@echo "make lint-common  lint the common blocks under their own top"
+	@echo "make elab         check erf_top for latches, loops, undriven and multiply driven nets"
+	@echo "make elab-common  the same for the common blocks"
+	@echo "make test         run every test in dv/tests.mk"
+	@echo "make test-unit    run the unit tests only"
+	@echo "make test-model   run the reference model's self-test"
+	@echo "make test-NAME    run one test on all its seeds"
+	@echo "make clean        remove build/"
+
+lint: $(LINT_TARGETS)
+	@echo "lint: all builds clean"
+
+lint-common: $(LINT_COMMON_TARGETS)
+	@echo "lint: common blocks clean"
+
+elab: $(ELAB_TARGETS)
+	@echo "elab: all builds clean"
+
+elab-common: $(ELAB_COMMON_TARGETS)
+	@echo "elab: common blocks clean"
+
+test: $(ALL_RUNS) sim-model_selftest-0
+	@tools/summarize_tests.sh $(BUILD)/test test $(if $(TOP_TESTS),,--no-top) $(call test_runs,$(ALL_TESTS)) \
+	  model_selftest/0
+
+test-unit: $(UNIT_RUNS)
+	@tools/summarize_tests.sh $(BUILD)/test test-unit $(call test_runs,$(UNIT_TESTS))
+
+test-model: sim-model_selftest-0
+	@tools/summarize_tests.sh $(BUILD)/test test-model model_selftest/0
+
+clean:
+	rm -rf build
+
+# not built yet
+coverage formal mutants synth pnr:
+	@echo "make $@: this target is not built yet, so nothing was checked"
+	@exit 1

@@ -1,0 +1,155 @@
+Building and checking
+=====================
+
+Everything runs from the repository root through ``make``. Results, logs and scratch files go to ``build/``, which git
+ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``tools/README.rst`` lists the tool
+versions and which tool runs each step.
+
+Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test`` with one job per
+core. The whole run is meant to finish well inside ten minutes.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it checks
+   * - ``make lint``
+     - Verilator and slang lint of ``erf_top`` in every shipped build (see below). Any message fails the build.
+   * - ``make lint-common``
+     - the same lint of the common blocks under ``erf_common_top``, with flops and with ASAP7 macros
+   * - ``make elab``
+     - synthesis reads the whole design and refuses latches, combinational loops, undriven nets and nets with
+       several drivers, in the default, all-low and macro builds
+   * - ``make elab-common``
+     - the same check of the common blocks
+   * - ``make test``
+     - every unit and top-level test in ``dv/tests.mk`` on all its seeds, and the reference model's self-test
+   * - ``make test-unit``
+     - the unit tests only
+   * - ``make test-model``
+     - the reference model's self-test only
+   * - ``make test-NAME``
+     - one test on all its seeds, for example ``make test-fifo``
+   * - ``make sim-NAME-SEED``
+     - one run, for example ``make sim-ram_sp_asap7-2``, which prints its result line but leaves the verdict to the
+       targets above
+   * - ``make clean``
+     - removes ``build/``
+
+The targets ``coverage``, ``formal``, ``mutants``, ``synth`` and ``pnr`` are not built yet. They fail with a message
+that says so, because a check that did not run must never look like a pass.
+
+Use ``make -j2 test`` or more jobs to run tests in parallel. Every run writes ``build/test/NAME/seedN.log`` and a one-line
+``seedN.result``, and the target ends with a line such as ``test: 15 passed, 0 failed``. Lint and elaboration logs are in
+``build/lint`` and ``build/elab``.
+
+``make lint`` and ``make elab`` fail with a clear message until ``rtl/erf.f`` names the file that holds ``erf_top``.
+
+Builds
+------
+
+The four parameters of ``erf_top`` are checked at both ends of their tested range. ``make lint`` runs all 16 corners,
+the default build, and the macro build. ``make elab`` runs the default, the all-low corner and the macro build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - CIRC
+     - CONTEXTS
+     - SOFT_BITS
+     - STRIPE_MAX
+     - memories
+   * - default
+     - 256
+     - 32
+     - 3
+     - 31
+     - flops
+   * - ``cC-xX-sS-rR`` corners
+     - 64, 256
+     - 4, 32
+     - 2, 3
+     - 4, 31
+     - flops
+   * - ``asap7``
+     - 64
+     - 32
+     - 3
+     - 31
+     - ASAP7 macros
+
+Tests
+-----
+
+A test passes only if the simulator exits with 0 and the testbench prints a line that begins with ``TEST PASSED``. A
+missing line is a failure, and so is a line that begins with ``TEST FAILED``. Every run starts the test's design module
+from a random two-state state, seeded by the run's seed, and runs with assertions on. Each test is a name with a few
+variables in ``dv/tests.mk``:
+
+.. code-block:: make
+
+   UNIT_TESTS += fifo
+   fifo_FILES := dv/unit/common/erf_fifo_tb.f
+   fifo_TOP := erf_fifo_tb
+   fifo_DUT := erf_fifo
+   fifo_SEEDS := 1 2 3
+
+Top-level tests go to ``TOP_TESTS`` in the same way, and ``make test`` fails while that list is empty. Optional
+variables are ``NAME_DEFINES`` (macros), ``NAME_PARAMS`` (parameters of the testbench top), ``NAME_PLUSARGS`` (without
+the ``+``) and ``NAME_TIMEOUT`` (seconds, 600 by default).
+
+File lists
+----------
+
+Paths in every ``.f`` list are relative to the repository root. ``rtl/erf.f`` lists the RTL under ``erf_top``, one
+section per unit, and takes the common blocks from ``rtl/common/erf_common.f``. ``rtl/erf_asap7.f`` is added to it for
+simulation of the macro build. It defines ``ERF_ASAP7_MACROS`` and names the macro models in ``rtl/asap7`` as library
+files. Synthesis reads the macros' Liberty and LEF views instead of these models. The checkers of the common blocks are
+listed in ``dv/sva/common.f``. Each checker file ends with its ``bind``, so listing it checks every instance.
+
+Memories
+--------
+
+With ``ERF_ASAP7_MACROS`` defined, ``erf_ram_sp`` and ``erf_ram_1r1w`` build every array over 4,096 bits from tiles of
+one ASAP7 macro shape. Smaller arrays stay in flops. The shape is the one whose tiles cost the least placed area,
+counting each tile's outline with a 2 um halo on every side plus 50 um\ :sup:`2`. These are the shapes it picks for the
+arrays of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array (words x bits)
+     - macro
+     - tiles (rows x columns)
+   * - 144 x 768, 144 x 256
+     - ``fakeram7_256x256``
+     - 1 x 3, 1 x 1
+   * - 36 x 768, 36 x 256
+     - ``fakeram7_64x256``
+     - 1 x 3, 1 x 1
+   * - 128 x 256
+     - ``fakeram7_128x64``
+     - 1 x 4
+   * - 32 x 256
+     - ``fakeram_32x46``
+     - 1 x 6
+   * - 1024 x 32
+     - ``fakeram7_256x32``
+     - 4 x 1
+   * - 576 x 17
+     - ``fakeram_64x20``
+     - 9 x 1
+   * - 144 x 2048, 144 x 512 (one read, one write)
+     - ``fakeregfile_128x64``
+     - 2 x 32, 2 x 8
+   * - 72 x 2048, 72 x 512 (one read, one write)
+     - ``fakeregfile_128x64``
+     - 1 x 32, 1 x 8
+
+The macros give no defined read data after a write or an idle cycle, so both wrappers keep the last word read in a
+hold register. The macro models in ``rtl/asap7`` drive X in those cycles, and the unit tests run both wrappers with
+the macros against the same reference as the flop build.

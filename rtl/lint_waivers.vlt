@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers, one per finding, each with its reason on the line above
