@@ -1,0 +1,301 @@
+Read issuer and intake
+======================
+
+The read issuer (``erf_read_issue``) turns read groups from the flow sequencer into descriptors on ``m_rd``, and the intake
+(``erf_intake``) checks the responses on ``s_rdat`` and passes their beats to the soft assembler. The two share the tag
+table, which lives in the issuer. The intake reads it through a lookup port and hands tags and channel credit back through
+a release port. Signals to other units are those of the unit interface page. This page describes how the two work inside.
+
+Read issuer
+-----------
+
+Pending groups
+~~~~~~~~~~~~~~
+
+Every context holds at most one pending read group in flops: the group's fields as posted on ``rg_*``, the index of the
+next read and the number of reads left. A new group for a context replaces whatever was there. A group whose generation
+no longer equals the context's ``ctx_gen`` is dropped the next cycle, which is how an early exit cancels the reads not yet
+issued. The group is expanded one read at a time. Read ``i`` of a series takes these offsets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - series
+     - offsets of read ``i``
+   * - 0, single
+     - the center offsets
+   * - 1, soft
+     - every slot moved by ``delta * k``, ``k`` = 0, +1, -1, +2, -2, +3, -3 for ``i`` = 0 to 6
+   * - 2, sweep
+     - slot 0 moved by ``delta * (i - 8)``, the other slots at the center
+
+``rg_delta`` is unsigned. Every moved offset saturates to -128 and 127, so a wide soft series at the edge of the range reads
+at the edge several times rather than wrapping.
+
+Arbitration
+~~~~~~~~~~~
+
+A context requests the arbiter (the common round-robin arbiter over ``CONTEXTS`` requesters) when its group is live and
+either
+
+* its budget is spent (``reads_used`` equals the budget from ``job_start``), in which case the grant cuts the group and
+  raises ``budget_cut`` one cycle later, or
+* the channel of its next read has credit, a tag is free and a descriptor slot is free, in which case the grant issues the
+  read.
+
+Because only the context's own channel enters its request, a capped channel holds back only the contexts that read on it.
+A context is not granted in a cycle in which its ``rg_valid`` or ``job_start_valid`` arrives. Nothing is granted in the
+cycle after a grant, so the descriptor stream carries at most one read every two cycles, which is also what its two beats
+need.
+
+A grant has these steps, one per cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - arbitration. On a grant the group's index and count advance and ``reads_used`` and the context's outstanding count
+       go up. The tag is the lowest free tag, found one cycle earlier.
+   * - t + 1
+     - select. The group's fields are read for the granted context. The tag table entry is written, the tag is marked
+       busy and the channel count goes up. The offset step (``delta * k``) is formed.
+   * - t + 2
+     - build. Offsets are added and saturated, and both beats are written into a two-entry descriptor queue.
+   * - t + 3
+     - the descriptor moves from the queue into the output register.
+   * - t + 4, t + 5
+     - address beat, then offsets beat with ``TLAST``, each held until ``m_rd_tready``.
+
+A read is counted against its channel from ``t + 2`` until its tag is released, which is never later than the interface's
+definition (address beat to the last beat of the response), so the cap always holds. The cap is compared at the grant, so
+lowering a ``CAP`` register leaves reads already granted alone. Two descriptor slots cover the queue and the steps before it,
+so the issuer keeps up one read every two cycles while ``m_rd_tready`` is high.
+
+Tags and the tag table
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pool has 64 tags. Each tag has a busy bit and a quarantine bit (never both set) and a table entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - width
+     - use
+   * - context
+     - ``CTX_W``
+     - rd_done, fa beats, outstanding count
+   * - generation
+     - 8
+     - generation check on every beat
+   * - buffer
+     - 2
+     - ``fa_buf``
+   * - kind
+     - 1
+     - only page reads are classified
+   * - fold mode
+     - 2
+     - ``fa_fold``, ``rd_done_fold``; sweep beats are not passed on
+   * - read index
+     - 5
+     - ``rd_done_index``
+   * - own page
+     - 1
+     - erased and all-zero classification
+   * - channel
+     - 4
+     - channel credit returned with the tag
+
+The lowest tag that is neither busy nor quarantined is found by a two-level search over groups of eight and registered, so
+the search is off the arbitration path. The tag granted in the previous cycle is masked out of the search, because its busy
+bit is only set one cycle after the grant.
+
+Quarantine
+~~~~~~~~~~
+
+``rst`` without ``rst_por`` sets all 64 quarantine bits, and ``rst`` with ``rst_por`` clears them. A quarantined tag is
+never handed out. Its bit is cleared in any of these cases:
+
+* a response with the tag ends (the intake releases it as a quarantined tag),
+* the quarantine timer reaches ``quarantine_time``, which clears every bit,
+* ``quar_clear`` is pulsed, which clears every bit.
+
+The timer counts from 0 in the first cycle after ``rst`` is released, so with ``QUARANTINE`` at ``Q`` the bits clear at the
+end of cycle ``Q`` after release and ``quarantine_active`` (the OR of all bits) is low from cycle ``Q + 1``. Busy bits, the
+channel counts and the pending groups are simply reset, because the reads they describe are now covered by the
+quarantine.
+
+Intake
+------
+
+The intake takes a beat every cycle from the first cycle after reset (``s_rdat_tready`` is ``!rst``, so this is one of the
+few outputs with a path from an input). There is no ready toward the soft assembler or the flow sequencer, so nothing in the
+intake can stall. A beat passes these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - S0
+     - input register. Framing (first beat, beat index) is tracked on the accepted stream.
+   * - S1
+     - the first beat's tag is looked up in the tag table at the end of S0 and the entry is held for the whole
+       response. Beat checks, generation check, release of the tag at the last beat.
+   * - S2
+     - ``fa_*`` beat out. Popcount of 16-bit groups.
+   * - S3
+     - sum of the groups (0 to 128 per beat).
+   * - S4
+     - ones of the response accumulated. Erased and all-zero compare.
+   * - S5
+     - ``rd_done`` event and the short, long and fail error pulses.
+
+A read-done event therefore follows the release of the tag by four cycles, and the last beat of a response by six.
+
+Tag lookup
+~~~~~~~~~~
+
+The lookup reads the issuer's flops directly, so its result is the state at the start of the cycle. The release of the
+response that ends in S1 in the same cycle is applied to the lookup in the intake, so a response that begins the cycle after
+the previous one ended already sees that tag free. Collisions with the issuer are resolved as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - same cycle
+     - outcome
+   * - lookup and the issuer writing the entry of a new read
+     - the lookup sees the tag free, so the response is dropped with ``STALE_TAG``. Such a response arrived before its
+       descriptor, which only a faulty sequencer can do.
+   * - lookup and the quarantine timer or ``quar_clear``
+     - the lookup sees the tag quarantined, so the response is dropped and counted as a quarantined one
+   * - lookup and the release of the same tag by the response ending
+     - the lookup sees the tag free, so a duplicate response is dropped with ``STALE_TAG``
+   * - release and a new grant
+     - never the same tag, because the search only offers tags that were free a cycle earlier
+
+Response checks
+~~~~~~~~~~~~~~~
+
+Tag and status come from the first beat. With ``B`` = N / 128 beats in a page:
+
+.. list-table::
+   :header-rows: 1
+
+   * - response
+     - ``rd_done_status``
+     - beats to the soft assembler
+   * - status OK, ``TLAST`` on beat ``B - 1``
+     - OK, or erased or all-zero for an own-page page read
+     - every beat
+   * - status OK, ``TLAST`` before beat ``B - 1``
+     - short
+     - every beat
+   * - status OK, no ``TLAST`` on beat ``B - 1``
+     - long
+     - beats 0 to ``B - 1``, the rest are dropped until ``TLAST``
+   * - status fail, ``TLAST`` on the first beat
+     - fail
+     - none
+   * - status fail, more beats
+     - long
+     - none
+
+Any status other than 0 counts as fail. The ones count covers the beats passed on (at most ``B``) of a response with an OK
+status and is 0 for a fail status. It is reported for every read and is the sweep sample for a level sense. Only a good
+page read whose tag entry has the own-page flag is classified: erased when ``ones + ERASED_LIMIT > N`` (fewer zeros than the
+limit), otherwise all-zero when ``ones < ZERO_LIMIT``. Erased wins when both hold. Beats of a sweep read are not passed to
+the soft assembler, because a sweep holds no soft buffer.
+
+The error pulses on ``err_set`` are ``STALE_TAG`` at the first beat of a response whose tag is free or quarantined, and
+``SHORT``, ``LONG`` and ``FAIL_STATUS`` with the read-done event of a live response.
+
+Stale responses and the generation check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every beat in S1 compares the entry's generation with ``ctx_gen`` of the entry's context. From the first beat that fails,
+every later beat of the response is dropped as well, and the response ends without a read-done event. Its tag and channel
+credit are still released at ``TLAST``. The soft assembler checks ``fa_gen`` again before it writes, which covers the cycle
+between S1 and its write.
+
+For example, take a page response whose beat ``k`` is accepted in cycle ``k`` and whose context moves to a new generation
+with the clock edge that starts cycle 20:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - beat in S1
+     - ``ctx_gen`` seen
+     - result
+   * - 19
+     - 17
+     - old
+     - passed, ``fa_valid`` in cycle 20
+   * - 20
+     - 18
+     - new
+     - dropped, the response is now stale
+   * - 21 to ``B + 1``
+     - 19 to ``B - 1``
+     - new
+     - dropped, ``TLAST`` releases the tag, no read-done event
+
+A response whose tag is free or quarantined is dropped whole. At its end a quarantined tag leaves quarantine. A free tag
+stays free.
+
+Internal interface
+------------------
+
+These signals connect ``erf_intake`` to ``erf_read_issue`` and go no further.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - ``tag_lookup_tag``
+     - intake to issuer
+     - 6
+     - tag of the beat in S0
+   * - ``tag_lookup_busy``, ``tag_lookup_quarantined``
+     - issuer to intake
+     - 1 each
+     - tag state, combinational from ``tag_lookup_tag``
+   * - ``tag_lookup_ctx``, ``_gen``, ``_buf``, ``_kind``, ``_fold``, ``_index``, ``_own_page``, ``_chan``
+     - issuer to intake
+     - as the entry
+     - tag table entry
+   * - ``tag_release_valid``
+     - intake to issuer
+     - 1
+     - a response with a busy or quarantined tag ends
+   * - ``tag_release_tag``
+     - intake to issuer
+     - 6
+     - its tag
+   * - ``tag_release_busy``
+     - intake to issuer
+     - 1
+     - 1: free the tag and return the credit of ``tag_release_chan`` and the count of ``tag_release_ctx``. 0: end the
+       tag's quarantine.
+   * - ``tag_release_ctx``, ``tag_release_chan``
+     - intake to issuer
+     - ``CTX_W``, 4
+     - from the entry held for the response
+
+Checkers
+--------
+
+``erf_io_issue_checker`` and ``erf_io_intake_checker`` are bound to every instance. They check that descriptor beats pair up
+with matching tags and are held under backpressure, that grants are at least two cycles apart, that a tag is never issued
+while busy or quarantined and never sent twice without a release, that outstanding reads per channel stay below the cap in
+force at their grant, that ``reads_used`` stays within the budget, that all tags are quarantined after ``rst`` and none after
+``rst_por``, that ``s_rdat_tready`` is high exactly outside reset, that a read-done event follows every live release four
+cycles later (and no other), and that no beat of a stale generation reaches the soft assembler.
