@@ -1,0 +1,87 @@
+// Checker for erf_obuf: slot ownership and column order
+module erf_bus_obuf_checker (
+    input logic clk,
+    input logic rst,
+    input logic ob_req,
+    input logic ob_gnt,
+    input logic ob_gnt_slot,
+    input logic ob_wr_valid,
+    input logic ob_wr_slot,
+    input logic [6:0] ob_wr_col,
+    input logic ob_cancel,
+    input logic ob_crc_valid,
+    input logic ob_rd_valid,
+    input logic ob_rd_slot,
+    input logic ob_free_valid,
+    input logic ob_free_slot,
+    input logic [1:0] slot0_state,
+    input logic [1:0] slot1_state,
+    input logic dec_slot
+);
+
+  localparam logic [1:0] SLOT_FREE = 2'd0;
+  localparam logic [1:0] SLOT_FILL = 2'd1;
+  localparam logic [1:0] SLOT_CHECK = 2'd2;
+  localparam logic [1:0] SLOT_FULL = 2'd3;
+
+  logic [6:0] next_col;
+  logic [1:0] wr_state;
+  logic [1:0] rd_state;
+  logic [1:0] free_state;
+
+  assign wr_state   = ob_wr_slot ? slot1_state : slot0_state;
+  assign rd_state   = ob_rd_slot ? slot1_state : slot0_state;
+  assign free_state = ob_free_slot ? slot1_state : slot0_state;
+
+  always @(posedge clk) begin
+    if (rst || ob_gnt || ob_cancel) begin
+      next_col <= 7'd0;
+    end else if (ob_wr_valid) begin
+      next_col <= ob_wr_col + 7'd1;
+    end
+  end
+
+  assert property (@(posedge clk) rst |-> !ob_gnt && !ob_crc_valid)
+  else $error("erf_obuf: grant or CRC event in reset");
+
+  assert property (@(posedge clk) ob_gnt |-> ob_req)
+  else $error("erf_obuf: grant without a request");
+
+  assert property (@(posedge clk) disable iff (rst) ob_wr_valid && !ob_cancel |-> wr_state == SLOT_FILL &&
+                   ob_wr_slot == dec_slot && ob_wr_col == next_col)
+  else $error("erf_obuf: column %0d to slot %0d out of order or not owned", ob_wr_col, ob_wr_slot);
+
+  assert property (@(posedge clk) disable iff (rst) ob_rd_valid |-> rd_state == SLOT_FULL)
+  else $error("erf_obuf: read of slot %0d that is not full", ob_rd_slot);
+
+  assert property (@(posedge clk) disable iff (rst) ob_free_valid |-> free_state == SLOT_FULL)
+  else $error("erf_obuf: free of slot %0d that is not full", ob_free_slot);
+
+  assert property (@(posedge clk) disable iff (rst) ob_crc_valid |=> !ob_crc_valid)
+  else $error("erf_obuf: CRC event longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (rst) ob_gnt |-> (ob_gnt_slot ? slot1_state : slot0_state) == SLOT_FREE &&
+                   !(slot0_state inside {SLOT_FILL, SLOT_CHECK}) && !(slot1_state inside {SLOT_FILL, SLOT_CHECK}))
+  else $error("erf_obuf: grant of a busy slot or while the decoder holds one");
+
+endmodule
+
+bind erf_obuf erf_bus_obuf_checker u_erf_bus_obuf_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .ob_req       (ob_req),
+    .ob_gnt       (ob_gnt),
+    .ob_gnt_slot  (ob_gnt_slot),
+    .ob_wr_valid  (ob_wr_valid),
+    .ob_wr_slot   (ob_wr_slot),
+    .ob_wr_col    (ob_wr_col),
+    .ob_cancel    (ob_cancel),
+    .ob_crc_valid (ob_crc_valid),
+    .ob_rd_valid  (ob_rd_valid),
+    .ob_rd_slot   (ob_rd_slot),
+    .ob_free_valid(ob_free_valid),
+    .ob_free_slot (ob_free_slot),
+    .slot0_state  (slot_state_reg[0]),
+    .slot1_state  (slot_state_reg[1]),
+    .dec_slot     (dec_slot_reg)
+);
