@@ -1,0 +1,314 @@
+Flow sequencer
+==============
+
+The flow sequencer (``erf_flow_seq``) turns each accepted job into one run of a step program in a recovery context, and
+ends it with exactly one completion record. We keep one record per context in a small RAM and serve all contexts with
+one step engine. Everything that can happen to a context arrives as an event: a new job, a buffer grant, a read result,
+a budget cut, a decode result, a bias result, a write result, a step start, a deadline or an abort. The engine takes at
+most one event per cycle, reads the context record, decides, writes the record back and posts the commands that follow
+from the decision to the other units.
+
+The unit also owns three configuration windows (programs, offset sets and retry state), the free-running cycle counter
+and the per-context generations that every other unit compares its commands against.
+
+The modules are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``erf_flow_seq``
+     - top of the unit, cycle counter, status
+   * - ``erf_flow_intake``
+     - job beats, bad-job checks, choice of a free context
+   * - ``erf_flow_contexts``
+     - per-context flags and generations in flops, freeing of contexts
+   * - ``erf_flow_watch``
+     - deadlines and job tags in flops, abort match, commit handshake
+   * - ``erf_flow_select``
+     - event queues, context locks, choice of the next event
+   * - ``erf_flow_engine``
+     - engine stages, context record RAM, decode, write and completion queues
+   * - ``erf_flow_decide``
+     - the decision stage, one combinational block
+   * - ``erf_flow_alloc``
+     - soft-buffer allocator
+   * - ``erf_flow_tables``
+     - program RAM, offset-set table, retry-state RAM and their configuration window
+   * - ``erf_flow_step_check``
+     - step word check, used at program write and again at step start
+
+The correction-count bias lives in ``erf_thr_cal`` and is described at the end of this page.
+
+Context state
+-------------
+
+A context is either free or allocated. The intake allocates it when the job's last beat is accepted, and the contexts
+block frees it once the job has ended, its completion record has left the engine, the read issuer reports no read of it
+outstanding (``ctx_reads_idle``), and no decode or write command of it is left in a queue. Until then a late read
+response or queued command of the old job can still arrive, so the context must not carry a new job yet.
+
+Bits that parallel logic or other units need at once sit in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - per context
+     - meaning
+   * - generation
+     - 8 bits
+     - exported as ``ctx_gen``; incremented at every early exit and at the end of every job
+   * - allocated, started, ended
+     - 1 bit each
+     - the job's life; *started* is set once the engine has taken the job event
+   * - completion pending
+     - 1 bit
+     - the job has ended and its record still has to be built
+   * - write pending, committed
+     - 1 bit each
+     - a write request is queued for the live job; the writer's commit was granted
+   * - kill, kill is abort
+     - 1 bit each
+     - a deadline or abort hit the live job and waits for the engine
+   * - decode queued, write queued
+     - 1 bit each
+     - an entry of the context sits in the decode or write queue
+   * - lock
+     - 1 bit
+     - an event of the context is in the engine stages
+   * - deadline, job tag
+     - 32 and 16 bits
+     - absolute deadline (acceptance cycle plus the job's deadline) and the tag that aborts match
+
+Everything else is in the context record, one RAM word of 421 bits per context (``erf_flow_defs.vh``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - use
+   * - job tag, program, page address, budget, defect slot, DRAM address, acceptance cycle
+     - copied from the job
+   * - phase
+     - waiting for a buffer, reading, decoding, biasing, writing, waiting for a step start, done
+   * - step index and step word
+     - the running step, read once from the program RAM when the step starts
+   * - offsets
+     - the context's four threshold offsets
+   * - rerun, started, decoded
+     - a packet error already reran this step; the read issuer counts reads for the job; a decode was queued
+   * - held buffers
+     - valid bits and indices of the one or two soft buffers the context holds
+   * - arrivals, expected
+     - good responses in, and needed, for the step's reads
+   * - outcome, reason
+     - set when the job ends
+   * - completion fields
+     - iterations, correction counts, first syndrome weight, steps started, last step started, decodes run, trace
+       and its entry count
+
+Events and the engine
+---------------------
+
+Each event source has its own queue, sized so that it can never overflow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - queue
+     - why it is large enough
+   * - jobs
+     - 2 entries in the intake
+     - the intake stops taking beats while it is full
+   * - buffer grants
+     - 4 entries in the allocator
+     - every grant holds at least one of the four buffers
+   * - read done
+     - 64 entries
+     - one per read tag; stale heads are dropped in the cycle they reach the head
+   * - budget cut, bias result, step start
+     - ``CONTEXTS`` entries each
+     - a live context has at most one outstanding
+   * - decode result
+     - 2 entries, with ``dd_ready``
+     - the decoder waits
+   * - write done
+     - 4 entries
+     - one per output slot plus margin
+   * - deadline, abort, completion
+     - no queue
+     - flag vectors served by round-robin arbiters
+
+``erf_flow_select`` picks one event per cycle. A kill (deadline or abort) goes first, then a completion, then the queues
+in round-robin order. A queue head whose context is locked waits, and a head whose generation differs from the
+context's current one is dropped in the same cycle without entering the engine. The single exception is a stale decode
+result that converged with a good CRC, because it holds an output slot. It passes through the engine without a lock and
+without touching the record, and leaves as a write request with its old generation. The writer then asks to commit,
+is refused, and frees the slot. This happens when a deadline or abort lands in the few cycles between the decoder's
+last column and the engine taking the result.
+
+The engine is four stages after the selection register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - select
+     - t
+     - choose the event, set the context's lock
+   * - 1
+     - t + 1
+     - read the context record, the program RAM (job and step events) and the retry-state RAM (job events)
+   * - 2
+     - t + 2
+     - RAM data arrives; mux the offset set and the context's read count, check the step word, register all of it
+   * - 3
+     - t + 3
+     - decide: new record and commands
+   * - 4
+     - t + 4
+     - write the record, post the commands, update the flags, step the generation, clear the lock
+
+Because the lock is held from selection to stage 4, two events of one context are never in flight, and the record read
+in stage 1 always sees the previous write. Events of different contexts enter every cycle. The widest combinational
+steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
+(also stage 2). Synthesis of the unit at ``CONTEXTS`` = 32 on the ASAP7 slow corner met 2.22 ns with 0.3 ns of slack,
+the RAMs built from flops.
+
+A hard retry job passes through the engine as follows (the numbers are the events of one context):
+
+1. Job event: the record is filled, the offsets are seeded from retry state (or zero while ``TABLE_VALID`` bit 5 is
+   clear), ``job_start`` resets the issuer's read count, and step 0 starts at once. The step word is checked, the
+   budget compared, the offset set loaded if the step is not adaptive, and one buffer is requested.
+2. Grant event: the buffer is recorded, ``buf_setup`` clears it, and the read group goes to the issuer. The step counts
+   as started here.
+3. Read-done event: a good response completes the step's reads and queues the decode.
+4. Decode event: a converged decode with a good CRC queues the write request. A failed decode sends a bias request.
+5. Bias event: the new offsets are stored and the failure target is started by a step event, or the job ends as
+   *program exhausted*.
+6. Write-done event: the job ends as corrected, and the offsets are written back to retry state.
+7. Completion event: the record is turned into the 256-bit completion request.
+
+Step programs that name an opcode other than end and hard retry are refused at program write in this build, and a step
+word that fails its check when the step starts ends the job as a bad job with the reason *bad step*. New steps are added
+in the decision stage. The read-group, buffer-setup and decode commands already carry series, counts, fold modes,
+two-buffer grants and neighbor buffers.
+
+Generations and leaving a step early
+------------------------------------
+
+Every early exit takes the same path in stage 4: the context's generation steps, and its buffers go back to the
+allocator. That one increment is enough to cancel everything the context had started:
+
+* the pending read group, whose remaining reads the issuer drops,
+* issued reads, whose responses the intake drops as stale (they still return their tags and channel credit),
+* a queued decode, which the decoder drops at its head, or a running one, which it aborts,
+* a queued write request, whose commit the flow refuses, so the writer frees the output slot.
+
+The exits are the end of a job (for any reason, including a deadline or abort), a rerun after a short or long packet,
+and taking the failure target after a second packet error. Commands posted in the same cycle carry the new
+generation, so a rerun's buffer request and read group are live.
+
+A rerun releases its buffer and asks for a fresh one, even though it could keep the old one. The allocator is the one
+place that waits for ``buf_quiet`` and for the decoder to let go of a buffer, so the stale packet still in the fold
+pipeline can never meet the rerun's cleared buffer. Every non-extending step does the same.
+
+Buffer allocator
+----------------
+
+The allocator keeps one request per context: whether one or two buffers are wanted, and the generation. Request order
+is a queue of context numbers with one entry per context. At its head, a request is granted when enough buffers are
+free, quiet and not read by a decode, and all of them are granted in one cycle. A context that releases its buffers
+also withdraws its request, and a withdrawn entry is skipped when it reaches the head. A release and a grant to the same
+context in one cycle resolve as the release. No context waits for a buffer while holding one, so grants never
+deadlock.
+
+Deadlines, aborts and the commit point
+--------------------------------------
+
+At acceptance the intake adds the job's deadline to the cycle counter and stores the sum with the job tag. Every cycle,
+all live contexts compare their deadline with the counter and their tag with an incoming abort. The first hit sets the
+context's kill bit, and a deadline and an abort in the same cycle count as an abort. The kill arbiter hands killed
+contexts to the engine, which ends the job as timeout or aborted and adds the trace entry *step abandoned* when a step
+was waiting for its buffer, reading or decoding.
+
+The writer asks ``commit_req`` before it raises ``m_axi_awvalid``. One cycle later the flow answers ``commit_ack`` with
+``commit_ok`` high only when the generation is current, the job has a write pending, and no kill is recorded or hits in
+that cycle. A granted commit marks the context committed, after which kills are no longer recorded for it, and the job
+ends with its write result (corrected or DRAM error).
+
+Completion bound
+----------------
+
+The specification allows ``t + 256 + 24 * CONTEXTS`` cycles from a deadline or abort at cycle ``t`` to the first beat
+of the record, with ``m_cpl_tready`` high. In the flow the path is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles
+   * - kill bit set
+     - 1
+   * - wait for the context's lock to clear
+     - at most 4
+   * - kill arbitration, one kill per cycle for all contexts
+     - at most ``CONTEXTS``
+   * - kill event through the engine
+     - 5
+   * - completion events, admitted while the 2-entry record queue has room
+     - about 2 per 5 cycles, so at most ``2.5 * CONTEXTS``
+   * - completion unit, four beats per record
+     - ``4 * CONTEXTS`` for the last of a burst
+
+That is about ``10 + 7.5 * CONTEXTS`` cycles for the worst case of every context killed in one cycle, well inside the
+bound. The flow never waits for the decoder's abort or for a write that was not committed. The smoke run that aborts
+all 32 contexts with one tag saw the last record leave the flow 129 cycles after the abort.
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - storage
+     - rules
+   * - programs
+     - two 128 x 32 RAMs, one per half
+     - each half is checked when written; a refused write answers ``cfg_error`` and leaves the word unchanged
+   * - offset sets
+     - 128 x 32 flops
+     - read by the engine in stage 2
+   * - retry state
+     - 1024 x 32 RAM
+     - seeded in stage 1 of a job event, written back in stage 4 of a corrected job's write-done event
+
+The engine has priority on every table port. A configuration access waits for a cycle in which the engine leaves that
+RAM alone, so the two never meet on one word. A seed read and a write-back of the same retry entry in the same cycle
+skip the RAM and take the write data. This is the order the specification leaves free, with the write-back first.
+
+Correction-count bias
+---------------------
+
+``erf_thr_cal`` holds the bias table (window ``0x0B00``, 64 words in flops) and answers ``bias_req`` five cycles later,
+in request order, one request per cycle. The stages are: count plus one, leading-one position of both counts, clamped
+log-ratio bin, one table byte per threshold, and the saturating add. For example, 100 corrections from 0 to 1 against 3
+from 1 to 0 give ``L(100) = 6`` and ``L(3) = 2``, so bin ``6 - 2 + 8 = 12``, and each offset moves by the table entry of
+its page type, threshold and bin 12.
+
+What was run
+------------
+
+A smoke testbench outside the repository drove the unit with stub neighbours in the simulator and in Verilator at
+``CONTEXTS`` of 4, 8 and 32. It covered the bad-job cases in order, refused step words, hard retry with an offset set
+and then adaptive offsets with the bias, retry-state seeding and write-back, exhausted programs, budget refusal at a
+step and at a rerun, erased, fail status, all-zero and early escalation, reruns, DRAM error, timeout, abort, an abort
+of all contexts in one cycle, a deadline swept across the decode end and the commit, 400 random jobs with
+backpressure, and a reset in mid-traffic. The bound checkers in ``dv/sva`` were on throughout. The unit's own
+testbench, written from the specification, is separate.

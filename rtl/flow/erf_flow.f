@@ -1,0 +1,12 @@
+// flow sequencer
++incdir+rtl/flow
+rtl/flow/erf_flow_step_check.v
+rtl/flow/erf_flow_intake.v
+rtl/flow/erf_flow_tables.v
+rtl/flow/erf_flow_alloc.v
+rtl/flow/erf_flow_watch.v
+rtl/flow/erf_flow_contexts.v
+rtl/flow/erf_flow_select.v
+rtl/flow/erf_flow_decide.v
+rtl/flow/erf_flow_engine.v
+rtl/flow/erf_flow_seq.v

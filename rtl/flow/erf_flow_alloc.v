@@ -1,0 +1,196 @@
+// Soft-buffer allocator of the flow sequencer.
+// Requests wait in arrival order, one entry per context. The request at the head gets all the buffers it asks for at
+// once, and only buffers that are free, quiet and not read by a decode. A release hands back every buffer of a
+// context and withdraws its waiting request, whose entry is then skipped when it reaches the head.
+module erf_flow_alloc (
+    clk,
+    rst,
+    req_valid,
+    req_ctx,
+    req_gen,
+    req_two,
+    release_valid,
+    release_ctx,
+    buf_quiet,
+    dec_buf_active,
+    grant_valid,
+    grant_ready,
+    grant_ctx,
+    grant_gen,
+    grant_two,
+    grant_buf0,
+    grant_buf1
+);
+
+  `include "erf_defs.vh"
+
+  parameter CONTEXTS = 32;
+
+  localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam G = `ERF_GEN_W;
+  localparam NB = `ERF_BUFFERS;
+  localparam BW = `ERF_BUF_W;
+  localparam GRANT_W = CTX_W + G + 1 + 2 * BW;
+  localparam ORDER_DEPTH = CONTEXTS + 1;
+
+  input wire clk;
+  input wire rst;
+  input wire req_valid;
+  input wire [CTX_W-1:0] req_ctx;
+  input wire [G-1:0] req_gen;
+  input wire req_two;
+  input wire release_valid;
+  input wire [CTX_W-1:0] release_ctx;
+  input wire [NB-1:0] buf_quiet;
+  input wire [NB-1:0] dec_buf_active;
+  output wire grant_valid;
+  input wire grant_ready;
+  output wire [CTX_W-1:0] grant_ctx;
+  output wire [G-1:0] grant_gen;
+  output wire grant_two;
+  output wire [BW-1:0] grant_buf0;
+  output wire [BW-1:0] grant_buf1;
+
+  reg [CONTEXTS-1:0] pending_reg;
+  reg [CONTEXTS-1:0] two_reg;
+  reg [CONTEXTS-1:0] queued_reg;
+  reg [G-1:0] gen_reg[0:CONTEXTS-1];
+  reg [NB-1:0] owned_reg;
+  reg [CTX_W-1:0] owner_reg[0:NB-1];
+
+  wire order_valid;
+  wire [CTX_W-1:0] head_ctx;
+  wire slot_ready;
+  // queue room and counts are watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire order_ready;
+  wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  wire [$clog2(NB+1)-1:0] slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [NB-1:0] avail;
+  reg [BW-1:0] first_buf;
+  reg [BW-1:0] second_buf;
+  reg first_found;
+  reg second_found;
+  integer b;
+
+  // buffers that can be handed out
+  always @* begin
+    avail = ~owned_reg & buf_quiet & ~dec_buf_active;
+    first_found = 1'b0;
+    second_found = 1'b0;
+    first_buf = {BW{1'b0}};
+    second_buf = {BW{1'b0}};
+    for (b = 0; b < NB; b = b + 1) begin
+      if (avail[b] && first_found && !second_found) begin
+        second_buf   = b[BW-1:0];
+        second_found = 1'b1;
+      end
+      if (avail[b] && !first_found) begin
+        first_buf   = b[BW-1:0];
+        first_found = 1'b1;
+      end
+    end
+  end
+
+  // head of the request order
+  wire head_pending = pending_reg[head_ctx];
+  wire head_two = two_reg[head_ctx];
+  wire head_released = release_valid && (release_ctx == head_ctx);
+  wire enough = head_two ? second_found : first_found;
+  wire grant_fire = order_valid && head_pending && !head_released && enough && slot_ready;
+  wire skip_fire = order_valid && !head_pending;
+  wire order_pop = grant_fire || skip_fire;
+  wire order_push = req_valid && (!queued_reg[req_ctx] || (order_pop && (head_ctx == req_ctx)));
+
+  erf_fifo #(
+      .WIDTH(CTX_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(order_push),
+      .s_ready(order_ready),
+      .s_data (req_ctx),
+      .m_valid(order_valid),
+      .m_ready(order_pop),
+      .m_data (head_ctx),
+      .count  (order_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(GRANT_W),
+      .DEPTH(NB)
+  ) u_grants (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(grant_fire),
+      .s_ready(slot_ready),
+      .s_data ({head_ctx, gen_reg[head_ctx], head_two, first_buf, second_buf}),
+      .m_valid(grant_valid),
+      .m_ready(grant_ready),
+      .m_data ({grant_ctx, grant_gen, grant_two, grant_buf0, grant_buf1}),
+      .count  (slot_count)
+  );
+
+  // per-context requests
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= {CONTEXTS{1'b0}};
+      queued_reg  <= {CONTEXTS{1'b0}};
+    end else begin
+      if (order_pop) begin
+        queued_reg[head_ctx] <= 1'b0;
+      end
+      if (grant_fire) begin
+        pending_reg[head_ctx] <= 1'b0;
+      end
+      if (release_valid) begin
+        pending_reg[release_ctx] <= 1'b0;
+      end
+      if (order_push) begin
+        queued_reg[req_ctx] <= 1'b1;
+      end
+      if (req_valid) begin
+        pending_reg[req_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_valid) begin
+      gen_reg[req_ctx] <= req_gen;
+      two_reg[req_ctx] <= req_two;
+    end
+  end
+
+  // ownership
+  always @(posedge clk) begin
+    if (rst) begin
+      owned_reg <= {NB{1'b0}};
+    end else begin
+      for (b = 0; b < NB; b = b + 1) begin
+        if (release_valid && owned_reg[b] && (owner_reg[b] == release_ctx)) begin
+          owned_reg[b] <= 1'b0;
+        end
+      end
+      if (grant_fire) begin
+        owned_reg[first_buf] <= 1'b1;
+        if (head_two) begin
+          owned_reg[second_buf] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_fire) begin
+      owner_reg[first_buf] <= head_ctx;
+      if (head_two) begin
+        owner_reg[second_buf] <= head_ctx;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,547 @@
+// Event queues and event selection of the flow sequencer.
+// Each cycle one event enters the step engine. Kills come first, then completions, then the other queues in
+// round-robin order. A queue head of a context that has an event in the engine waits, and a head with an old
+// generation is dropped at once, except a stale decode result that holds an output slot, which still goes through
+// the engine so that the slot is handed back through the DRAM writer.
+module erf_flow_select (
+    clk,
+    rst,
+    ctx_gen,
+    ctx_started,
+    ctx_ended,
+    committed,
+    kill_pending,
+    kill_abort,
+    cpl_pending,
+    cpl_room,
+    job_valid,
+    job_ready,
+    job_ctx,
+    job_data,
+    grant_valid,
+    grant_ready,
+    grant_ctx,
+    grant_gen,
+    grant_two,
+    grant_buf0,
+    grant_buf1,
+    rd_done_valid,
+    rd_done_ctx,
+    rd_done_gen,
+    rd_done_status,
+    budget_cut_valid,
+    budget_cut_ctx,
+    budget_cut_gen,
+    dd_valid,
+    dd_ready,
+    dd_ctx,
+    dd_gen,
+    dd_converged,
+    dd_crc_ok,
+    dd_early,
+    dd_iters,
+    dd_weight,
+    dd_cnt01,
+    dd_cnt10,
+    dd_slot,
+    bias_rsp_valid,
+    bias_rsp_ctx,
+    bias_rsp_gen,
+    bias_rsp_offsets,
+    wr_done_valid,
+    wr_done_ctx,
+    wr_done_gen,
+    wr_done_ok,
+    step_push,
+    step_ctx,
+    step_gen,
+    step_prog,
+    step_index,
+    unlock_valid,
+    unlock_ctx,
+    ctx_lock,
+    ev_valid,
+    ev_type,
+    ev_ctx,
+    ev_gen,
+    ev_ghost,
+    ev_job,
+    ev_rd_status,
+    ev_dd_converged,
+    ev_dd_crc_ok,
+    ev_dd_early,
+    ev_dd_iters,
+    ev_dd_weight,
+    ev_dd_cnt01,
+    ev_dd_cnt10,
+    ev_dd_slot,
+    ev_bias_offsets,
+    ev_wr_ok,
+    ev_grant_two,
+    ev_grant_buf0,
+    ev_grant_buf1,
+    ev_step_prog,
+    ev_step_index,
+    ev_kill_abort
+);
+
+  `include "erf_defs.vh"
+  `include "erf_flow_defs.vh"
+
+  parameter CONTEXTS = 32;
+
+  localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
+  localparam G = `ERF_GEN_W;
+  localparam CG = CTX_W + G;
+  localparam RD_DEPTH = `ERF_TAGS;
+  localparam DD_DEPTH = 2;
+  localparam WR_DONE_DEPTH = 4;
+
+  localparam SOURCES = 8;
+  localparam [2:0] SRC_JOB = 3'd0;
+  localparam [2:0] SRC_GRANT = 3'd1;
+  localparam [2:0] SRC_RD = 3'd2;
+  localparam [2:0] SRC_CUT = 3'd3;
+  localparam [2:0] SRC_DD = 3'd4;
+  localparam [2:0] SRC_BIAS = 3'd5;
+  localparam [2:0] SRC_WR = 3'd6;
+  localparam [2:0] SRC_STEP = 3'd7;
+
+  localparam RD_W = CG + `ERF_RDONE_W;
+  localparam DD_W = CG + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1;
+  localparam BIAS_W = CG + `ERF_OFFSETS_W;
+  localparam WR_W = CG + 1;
+  localparam STEP_W = CG + `ERF_PROG_W + `ERF_STEP_W;
+
+  input wire clk;
+  input wire rst;
+  input wire [CONTEXTS*G-1:0] ctx_gen;
+  input wire [CONTEXTS-1:0] ctx_started;
+  input wire [CONTEXTS-1:0] ctx_ended;
+  input wire [CONTEXTS-1:0] committed;
+  input wire [CONTEXTS-1:0] kill_pending;
+  input wire [CONTEXTS-1:0] kill_abort;
+  input wire [CONTEXTS-1:0] cpl_pending;
+  input wire cpl_room;
+  input wire job_valid;
+  output wire job_ready;
+  input wire [CTX_W-1:0] job_ctx;
+  input wire [`ERF_FJOB_W-1:0] job_data;
+  input wire grant_valid;
+  output wire grant_ready;
+  input wire [CTX_W-1:0] grant_ctx;
+  input wire [G-1:0] grant_gen;
+  input wire grant_two;
+  input wire [`ERF_BUF_W-1:0] grant_buf0;
+  input wire [`ERF_BUF_W-1:0] grant_buf1;
+  input wire rd_done_valid;
+  input wire [CTX_W-1:0] rd_done_ctx;
+  input wire [G-1:0] rd_done_gen;
+  input wire [`ERF_RDONE_W-1:0] rd_done_status;
+  input wire budget_cut_valid;
+  input wire [CTX_W-1:0] budget_cut_ctx;
+  input wire [G-1:0] budget_cut_gen;
+  input wire dd_valid;
+  output wire dd_ready;
+  input wire [CTX_W-1:0] dd_ctx;
+  input wire [G-1:0] dd_gen;
+  input wire dd_converged;
+  input wire dd_crc_ok;
+  input wire dd_early;
+  input wire [`ERF_ITER_W-1:0] dd_iters;
+  input wire [`ERF_WEIGHT_W-1:0] dd_weight;
+  input wire [`ERF_COUNT_W-1:0] dd_cnt01;
+  input wire [`ERF_COUNT_W-1:0] dd_cnt10;
+  input wire dd_slot;
+  input wire bias_rsp_valid;
+  input wire [CTX_W-1:0] bias_rsp_ctx;
+  input wire [G-1:0] bias_rsp_gen;
+  input wire [`ERF_OFFSETS_W-1:0] bias_rsp_offsets;
+  input wire wr_done_valid;
+  input wire [CTX_W-1:0] wr_done_ctx;
+  input wire [G-1:0] wr_done_gen;
+  input wire wr_done_ok;
+  input wire step_push;
+  input wire [CTX_W-1:0] step_ctx;
+  input wire [G-1:0] step_gen;
+  input wire [`ERF_PROG_W-1:0] step_prog;
+  input wire [`ERF_STEP_W-1:0] step_index;
+  input wire unlock_valid;
+  input wire [CTX_W-1:0] unlock_ctx;
+  output wire [CONTEXTS-1:0] ctx_lock;
+  output reg ev_valid;
+  output reg [`ERF_EV_W-1:0] ev_type;
+  output reg [CTX_W-1:0] ev_ctx;
+  output reg [G-1:0] ev_gen;
+  output reg ev_ghost;
+  output reg [`ERF_FJOB_W-1:0] ev_job;
+  output reg [`ERF_RDONE_W-1:0] ev_rd_status;
+  output reg ev_dd_converged;
+  output reg ev_dd_crc_ok;
+  output reg ev_dd_early;
+  output reg [`ERF_ITER_W-1:0] ev_dd_iters;
+  output reg [`ERF_WEIGHT_W-1:0] ev_dd_weight;
+  output reg [`ERF_COUNT_W-1:0] ev_dd_cnt01;
+  output reg [`ERF_COUNT_W-1:0] ev_dd_cnt10;
+  output reg ev_dd_slot;
+  output reg [`ERF_OFFSETS_W-1:0] ev_bias_offsets;
+  output reg ev_wr_ok;
+  output reg ev_grant_two;
+  output reg [`ERF_BUF_W-1:0] ev_grant_buf0;
+  output reg [`ERF_BUF_W-1:0] ev_grant_buf1;
+  output reg [`ERF_PROG_W-1:0] ev_step_prog;
+  output reg [`ERF_STEP_W-1:0] ev_step_index;
+  output reg ev_kill_abort;
+
+  reg [CONTEXTS-1:0] lock_reg;
+
+  // event queues
+  // queue room and counts are watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rd_room;
+  wire cut_room;
+  wire bias_room;
+  wire wd_room;
+  wire st_room;
+  wire [$clog2(RD_DEPTH+1)-1:0] rd_count;
+  wire [$clog2(CONTEXTS+1)-1:0] cut_count;
+  wire [$clog2(DD_DEPTH+1)-1:0] dq_count;
+  wire [$clog2(CONTEXTS+1)-1:0] bias_count;
+  wire [$clog2(WR_DONE_DEPTH+1)-1:0] wd_count;
+  wire [$clog2(CONTEXTS+1)-1:0] st_count;
+
+  wire [CONTEXTS-1:0] kill_grant;
+  wire [CONTEXTS-1:0] cpl_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire rd_valid;
+  wire rd_pop;
+  wire [RD_W-1:0] rd_head;
+  wire cut_valid;
+  wire cut_pop;
+  wire [CG-1:0] cut_head;
+  wire dq_valid;
+  wire dq_pop;
+  wire [DD_W-1:0] dq_head;
+  wire bias_valid;
+  wire bias_pop;
+  wire [BIAS_W-1:0] bias_head;
+  wire wd_valid;
+  wire wd_pop;
+  wire [WR_W-1:0] wd_head;
+  wire st_valid;
+  wire st_pop;
+  wire [STEP_W-1:0] st_head;
+  erf_fifo #(
+      .WIDTH(RD_W),
+      .DEPTH(RD_DEPTH)
+  ) u_rd_done (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rd_done_valid),
+      .s_ready(rd_room),
+      .s_data ({rd_done_ctx, rd_done_gen, rd_done_status}),
+      .m_valid(rd_valid),
+      .m_ready(rd_pop),
+      .m_data (rd_head),
+      .count  (rd_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(CG),
+      .DEPTH(CONTEXTS)
+  ) u_budget_cut (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(budget_cut_valid),
+      .s_ready(cut_room),
+      .s_data ({budget_cut_ctx, budget_cut_gen}),
+      .m_valid(cut_valid),
+      .m_ready(cut_pop),
+      .m_data (cut_head),
+      .count  (cut_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(DD_W),
+      .DEPTH(DD_DEPTH)
+  ) u_decode_done (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(dd_valid),
+      .s_ready(dd_ready),
+      .s_data({
+        dd_ctx,
+        dd_gen,
+        dd_converged,
+        dd_crc_ok,
+        dd_early,
+        dd_iters,
+        dd_weight,
+        dd_cnt01,
+        dd_cnt10,
+        dd_slot
+      }),
+      .m_valid(dq_valid),
+      .m_ready(dq_pop),
+      .m_data(dq_head),
+      .count(dq_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(BIAS_W),
+      .DEPTH(CONTEXTS)
+  ) u_bias (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(bias_rsp_valid),
+      .s_ready(bias_room),
+      .s_data ({bias_rsp_ctx, bias_rsp_gen, bias_rsp_offsets}),
+      .m_valid(bias_valid),
+      .m_ready(bias_pop),
+      .m_data (bias_head),
+      .count  (bias_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(WR_W),
+      .DEPTH(WR_DONE_DEPTH)
+  ) u_wr_done (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(wr_done_valid),
+      .s_ready(wd_room),
+      .s_data ({wr_done_ctx, wr_done_gen, wr_done_ok}),
+      .m_valid(wd_valid),
+      .m_ready(wd_pop),
+      .m_data (wd_head),
+      .count  (wd_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(STEP_W),
+      .DEPTH(CONTEXTS)
+  ) u_step (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(step_push),
+      .s_ready(st_room),
+      .s_data ({step_ctx, step_gen, step_prog, step_index}),
+      .m_valid(st_valid),
+      .m_ready(st_pop),
+      .m_data (st_head),
+      .count  (st_count)
+  );
+
+  // generations by context
+  wire [G-1:0] gen_of[0:CONTEXTS-1];
+
+  generate
+    genvar k;
+    for (k = 0; k < CONTEXTS; k = k + 1) begin : g_gen
+      assign gen_of[k] = ctx_gen[k*G+:G];
+    end
+  endgenerate
+
+  // queue heads
+  wire [CTX_W-1:0] head_ctx[0:SOURCES-1];
+  wire [G-1:0] head_gen[0:SOURCES-1];
+  wire [SOURCES-1:0] head_valid;
+
+  assign head_ctx[SRC_JOB] = job_ctx;
+  assign head_gen[SRC_JOB] = gen_of[job_ctx];
+  assign head_ctx[SRC_GRANT] = grant_ctx;
+  assign head_gen[SRC_GRANT] = grant_gen;
+  assign head_ctx[SRC_RD] = rd_head[RD_W-1-:CTX_W];
+  assign head_gen[SRC_RD] = rd_head[RD_W-CTX_W-1-:G];
+  assign head_ctx[SRC_CUT] = cut_head[CG-1-:CTX_W];
+  assign head_gen[SRC_CUT] = cut_head[G-1:0];
+  assign head_ctx[SRC_DD] = dq_head[DD_W-1-:CTX_W];
+  assign head_gen[SRC_DD] = dq_head[DD_W-CTX_W-1-:G];
+  assign head_ctx[SRC_BIAS] = bias_head[BIAS_W-1-:CTX_W];
+  assign head_gen[SRC_BIAS] = bias_head[BIAS_W-CTX_W-1-:G];
+  assign head_ctx[SRC_WR] = wd_head[WR_W-1-:CTX_W];
+  assign head_gen[SRC_WR] = wd_head[WR_W-CTX_W-1-:G];
+  assign head_ctx[SRC_STEP] = st_head[STEP_W-1-:CTX_W];
+  assign head_gen[SRC_STEP] = st_head[STEP_W-CTX_W-1-:G];
+  assign head_valid = {
+    st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
+  };
+
+  // decode result fields
+  wire [DD_W-CG-1:0] dd_fields = dq_head[DD_W-CG-1:0];
+  wire head_converged = dd_fields[DD_W-CG-1];
+  wire head_crc_ok = dd_fields[DD_W-CG-2];
+  wire head_holds_slot = head_converged && head_crc_ok;
+
+  // eligibility and drops
+  reg [SOURCES-1:0] stale;
+  reg [SOURCES-1:0] eligible;
+  reg [SOURCES-1:0] drop;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      stale[s] = (head_gen[s] != gen_of[head_ctx[s]]);
+      eligible[s] = head_valid[s] && !stale[s] && !lock_reg[head_ctx[s]];
+      drop[s] = head_valid[s] && stale[s];
+    end
+    if (head_valid[SRC_DD] && stale[SRC_DD] && head_holds_slot) begin
+      eligible[SRC_DD] = 1'b1;
+      drop[SRC_DD] = 1'b0;
+    end
+  end
+
+  // arbiters
+  wire [CONTEXTS-1:0] kill_req = kill_pending & ctx_started & ~ctx_ended & ~committed & ~lock_reg;
+  wire [CONTEXTS-1:0] cpl_req = cpl_pending & ~lock_reg & {CONTEXTS{cpl_room}};
+  wire [CTX_W-1:0] kill_ctx;
+  wire kill_any;
+  wire [CTX_W-1:0] cpl_ctx;
+  wire cpl_any;
+  wire [SOURCES-1:0] src_grant;
+  wire [2:0] src_index;
+  wire src_any;
+
+  wire take_kill = kill_any;
+  wire take_cpl = !kill_any && cpl_any;
+  wire take_src = !kill_any && !cpl_any && src_any;
+
+  erf_rr_arb #(
+      .N(CONTEXTS)
+  ) u_kill_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (kill_req),
+      .accept     (take_kill),
+      .grant      (kill_grant),
+      .grant_index(kill_ctx),
+      .grant_valid(kill_any)
+  );
+
+  erf_rr_arb #(
+      .N(CONTEXTS)
+  ) u_cpl_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (cpl_req),
+      .accept     (take_cpl),
+      .grant      (cpl_grant),
+      .grant_index(cpl_ctx),
+      .grant_valid(cpl_any)
+  );
+
+  erf_rr_arb #(
+      .N(SOURCES)
+  ) u_src_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (eligible),
+      .accept     (take_src),
+      .grant      (src_grant),
+      .grant_index(src_index),
+      .grant_valid(src_any)
+  );
+
+  wire [SOURCES-1:0] taken = take_src ? src_grant : {SOURCES{1'b0}};
+  wire [SOURCES-1:0] pop = taken | drop;
+
+  assign job_ready = pop[SRC_JOB];
+  assign grant_ready = pop[SRC_GRANT];
+  assign rd_pop = pop[SRC_RD];
+  assign cut_pop = pop[SRC_CUT];
+  assign dq_pop = pop[SRC_DD];
+  assign bias_pop = pop[SRC_BIAS];
+  assign wd_pop = pop[SRC_WR];
+  assign st_pop = pop[SRC_STEP];
+
+  // chosen event
+  reg [`ERF_EV_W-1:0] pick_type;
+  reg [CTX_W-1:0] pick_ctx;
+  reg [G-1:0] pick_gen;
+  reg pick_ghost;
+
+  always @* begin
+    pick_ghost = 1'b0;
+    if (take_kill) begin
+      pick_type = `ERF_EV_KILL;
+      pick_ctx  = kill_ctx;
+      pick_gen  = gen_of[kill_ctx];
+    end else if (take_cpl) begin
+      pick_type = `ERF_EV_CPL;
+      pick_ctx  = cpl_ctx;
+      pick_gen  = gen_of[cpl_ctx];
+    end else begin
+      pick_ctx   = head_ctx[src_index];
+      pick_gen   = head_gen[src_index];
+      pick_ghost = stale[src_index];
+      case (src_index)
+        SRC_JOB: pick_type = `ERF_EV_JOB;
+        SRC_GRANT: pick_type = `ERF_EV_GRANT;
+        SRC_RD: pick_type = `ERF_EV_RD_DONE;
+        SRC_CUT: pick_type = `ERF_EV_BUDGET_CUT;
+        SRC_DD: pick_type = `ERF_EV_DECODE;
+        SRC_BIAS: pick_type = `ERF_EV_BIAS;
+        SRC_WR: pick_type = `ERF_EV_WR_DONE;
+        default: pick_type = `ERF_EV_STEP;
+      endcase
+    end
+  end
+
+  wire pick_valid = take_kill || take_cpl || take_src;
+
+  // engine entry register
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_valid <= 1'b0;
+    end else begin
+      ev_valid <= pick_valid;
+    end
+    ev_type <= pick_type;
+    ev_ctx <= pick_ctx;
+    ev_gen <= pick_gen;
+    ev_ghost <= pick_ghost;
+    ev_kill_abort <= kill_abort[kill_ctx];
+    if (taken[SRC_JOB]) begin
+      ev_job <= job_data;
+    end
+    if (taken[SRC_GRANT]) begin
+      ev_grant_two  <= grant_two;
+      ev_grant_buf0 <= grant_buf0;
+      ev_grant_buf1 <= grant_buf1;
+    end
+    if (taken[SRC_RD]) begin
+      ev_rd_status <= rd_head[`ERF_RDONE_W-1:0];
+    end
+    if (taken[SRC_DD]) begin
+      {ev_dd_converged, ev_dd_crc_ok, ev_dd_early, ev_dd_iters, ev_dd_weight, ev_dd_cnt01, ev_dd_cnt10,
+       ev_dd_slot} <= dd_fields;
+    end
+    if (taken[SRC_BIAS]) begin
+      ev_bias_offsets <= bias_head[`ERF_OFFSETS_W-1:0];
+    end
+    if (taken[SRC_WR]) begin
+      ev_wr_ok <= wd_head[0];
+    end
+    if (taken[SRC_STEP]) begin
+      ev_step_prog  <= st_head[`ERF_PROG_W+`ERF_STEP_W-1:`ERF_STEP_W];
+      ev_step_index <= st_head[`ERF_STEP_W-1:0];
+    end
+  end
+
+  // context locks, held from selection until the engine writes the context back
+  always @(posedge clk) begin
+    if (rst) begin
+      lock_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      if (unlock_valid) begin
+        lock_reg[unlock_ctx] <= 1'b0;
+      end
+      if (pick_valid && !pick_ghost) begin
+        lock_reg[pick_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  assign ctx_lock = lock_reg;
+
+endmodule
