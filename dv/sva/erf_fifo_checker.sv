@@ -27,6 +27,8 @@ module erf_fifo_checker #(
   assign stalled = !rst && m_valid && !m_ready;
 
   // reference queue
+  // The head and size are copied into plain variables in the same clocked block, because a continuous read of a
+  // queue is not re-evaluated by every simulator when only a method changes it.
   always @(posedge clk) begin
     if (rst) begin
       model.delete();
@@ -38,11 +40,8 @@ module erf_fifo_checker #(
         model.push_back(s_data);
       end
     end
-  end
-
-  always_comb begin
-    model_size = model.size();
-    model_head = (model.size() > 0) ? model[0] : '0;
+    model_size <= model.size();
+    model_head <= (model.size() > 0) ? model[0] : '0;
   end
 
   // reset
