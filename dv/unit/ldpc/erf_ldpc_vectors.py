@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Decoder unit-test vectors from the reference model: code tables, per-cell classes and LLRs, expected results."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "model"))
+
+from erf_model import code as code_module  # noqa: E402
+from erf_model import crc, decoder, encode  # noqa: E402
+
+# LLR tables, 16 classes of 5-bit signed values (class = 8 * neighbor + bin)
+HARD_TABLE = [9, -9] + [0] * 14
+SOFT7_TABLE = [13, 9, 5, 2, -2, -5, -9, -13, 11, 7, 4, 1, -3, -6, -10, -14]
+SOFT3_TABLE = [11, 4, -4, -11, 0, 0, 0, 0, 10, 3, -5, -12, 0, 0, 0, 0]
+
+LLR_HARD = 0
+LLR_SOFT3 = 1
+LLR_SOFT7 = 3
+LLR_NEIGHBOR = 5
+
+# Pass-2 slot i of a layer is written 1 + PIPELINE_DEPTH + i cycles after the layer's last pass-1 read.
+PIPELINE_DEPTH = 9
+
+
+def hazard_code(code, rng):
+    """Same code, pass 1 shuffled within each layer and pass 2 in pass-1 order."""
+    columns = code.columns.copy()
+    shifts = code.shifts.copy()
+    for layer in range(code_module.LAYERS):
+        order = rng.permutation(code_module.PER_LAYER)
+        columns[layer] = columns[layer][order]
+        shifts[layer] = shifts[layer][order]
+    write_order = np.tile(np.arange(code_module.PER_LAYER), (code_module.LAYERS, 1))
+    return code_module.Code(code.z, columns, shifts, write_order)
+
+
+def hard_channel(word, p, rng):
+    flips = rng.random(word.size) < p
+    return (word ^ flips).astype(np.int64)
+
+
+def soft_channel(word, sigma, reads, rng):
+    """BPSK over AWGN, folded into bins: the count of reads below the received value."""
+    received = 1.0 - 2.0 * word + sigma * rng.standard_normal(word.size)
+    steps = {3: (-0.5, 0.0, 0.5), 7: (-0.75, -0.5, -0.25, 0.0, 0.25, 0.5, 0.75)}[reads]
+    bins = np.zeros(word.size, dtype=np.int64)
+    for level in steps:
+        bins += received < level
+    return bins
+
+
+def write_lines(path, values, digits):
+    with open(path, "w") as handle:
+        handle.writelines(f"{int(v):0{digits}x}\n" for v in values)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--circ", type=int, default=64)
+    parser.add_argument("--soft-bits", type=int, default=3)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    z = args.circ
+    os.makedirs(args.out, exist_ok=True)
+    rng = np.random.default_rng([args.seed, z, args.soft_bits])
+    shipped = code_module.build(z)
+    hazard = hazard_code(shipped, rng)
+    tables = (shipped, hazard)
+    for number, table in enumerate(tables):
+        write_lines(os.path.join(args.out, f"table{number}_p1.hex"), table.pass1_words(), 8)
+        write_lines(os.path.join(args.out, f"table{number}_p2.hex"), table.pass2_words(), 8)
+
+    enc = encode.encoder(z)
+    n = shipped.n
+    soft_reads = 7 if args.soft_bits == 3 else 3
+    soft_table = SOFT7_TABLE if soft_reads == 7 else SOFT3_TABLE
+    soft_sel = LLR_SOFT7 if soft_reads == 7 else LLR_SOFT3
+
+    # name, table, channel, noise, limit, first, synd limit (None: weight - 1, -1: weight), output, defect share,
+    # neighbor, offset, abort (cycle, -1 in the final pass, -2 reset instead), stale, valid CRC
+    plan = [
+        ("hard_clean", 0, "hard", 0.0015, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("hard_noisy", 0, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("soft", 0, "soft", 0.45, 30, 0, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("soft_offset2", 0, "soft", 0.44, 30, 0, 0xFFFF, 1, 0.0, 0, 2, 0, 0, 1),
+        ("iteration_cap", 0, "hard", 0.02, 4, 0, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("early_escalation", 0, "hard", 0.02, 30, 1, None, 1, 0.0, 0, 1, 0, 0, 1),
+        ("early_over_holds", 0, "stuck", 0.0, 30, 1, None, 1, 0.01, 0, 1, 0, 0, 1),
+        ("weight_at_limit", 0, "hard", 0.02, 3, 1, -1, 1, 0.0, 0, 1, 0, 0, 1),
+        ("erasures", 0, "soft", 0.42, 30, 0, 0xFFFF, 1, 0.03, 0, 1, 0, 0, 1),
+        ("neighbor", 0, "soft", 0.44, 30, 0, 0xFFFF, 1, 0.0, 1, 1, 0, 0, 1),
+        ("bad_crc", 0, "hard", 0.002, 30, 0, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 0),
+        ("no_output", 0, "hard", 0.002, 30, 0, 0xFFFF, 0, 0.0, 0, 1, 0, 0, 1),
+        ("abort_mid_layer", 0, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 1000, 0, 1),
+        ("after_abort", 0, "hard", 0.004, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("stale_command", 0, "hard", 0.002, 30, 0, 0xFFFF, 1, 0.0, 0, 1, 0, 1, 1),
+        ("abort_final_pass", 0, "hard", 0.002, 30, 0, 0xFFFF, 1, 0.0, 0, 1, -1, 0, 1),
+        ("reset_mid_decode", 0, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, -2, 0, 1),
+        ("after_reset", 0, "soft", 0.45, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("hazard_table", 1, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
+        ("hazard_soft", 1, "soft", 0.45, 30, 0, 0xFFFF, 1, 0.02, 0, 1, 0, 0, 1),
+    ]
+
+    steady_stalls = [code_module.scoreboard_stalls(t, depth=PIPELINE_DEPTH, iterations=3)[-1] for t in tables]
+    lines = []
+    summary = []
+    for number, (name, table_id, channel, noise, limit, first, synd_limit, output, defect_share, neighbor, offset,
+                 abort_at, stale, valid_crc) in enumerate(plan):
+        if valid_crc:
+            word = enc.encode_page(encode.random_page(z, rng))
+        else:
+            info = rng.integers(0, 2, size=128 * z, dtype=np.uint8)
+            word = enc.encode_bits(info)
+        word = np.asarray(word, dtype=np.int64)
+
+        if channel in ("hard", "stuck"):
+            reads, sel, table = 1, LLR_HARD, HARD_TABLE
+            classes = hard_channel(word, noise, rng)
+        else:
+            reads, sel, table = soft_reads, soft_sel, soft_table
+            classes = soft_channel(word, noise, reads, rng)
+        if neighbor:
+            sel = LLR_NEIGHBOR
+            classes = classes + 8 * rng.integers(0, 2, size=n)
+        defect = (rng.random(n) < defect_share) if defect_share > 0 else None
+        if channel == "stuck":
+            # Cells of stored 0 that read 1: the defect map erases them, so the posteriors are right from the start
+            # and iteration 1 holds, but their hard decisions count in the first syndrome weight.
+            defect &= word == 0
+            classes = np.where(defect, 1, classes)
+        defect_slot = 1 if defect is not None else 0
+
+        code = tables[table_id]
+        hard = decoder.hard_decisions(classes, reads)
+        weight = int(code.syndrome(hard).sum())
+        if synd_limit is None:
+            synd_limit = max(weight - 1, 0)
+        elif synd_limit == -1:
+            synd_limit = weight
+        early_limit = synd_limit if first else None
+        result = decoder.decode(code, table, classes, defect=defect, reads=reads, limit=limit, offset=offset,
+                                early_limit=early_limit)
+        early = int(result.escalated)
+        crc_ok = 0
+        if result.converged and output:
+            crc_ok = int(crc.good(crc.page_from_bits(result.decisions[:128 * z])))
+
+        llr = decoder.channel_llr(table, classes, defect).astype(np.int64) & 0x1F
+        write_lines(os.path.join(args.out, f"case{number}_class.hex"), classes, 1)
+        write_lines(os.path.join(args.out, f"case{number}_llr.hex"), llr, 2)
+        write_lines(os.path.join(args.out, f"case{number}_dec.hex"), result.decisions, 1)
+        lines.append(" ".join(str(v) for v in (
+            number, table_id, reads, sel, limit, first, synd_limit, output, defect_slot, offset, abort_at, stale,
+            int(result.converged), result.iterations, result.first_weight, early, result.c01, result.c10, crc_ok,
+            steady_stalls[table_id]))
+            + f" {name}")
+        summary.append(f"case {number} {name}: converged {int(result.converged)} iterations {result.iterations} "
+              f"weight {result.first_weight} early {early} c01 {result.c01} c10 {result.c10} crc {crc_ok}")
+
+    with open(os.path.join(args.out, "expected.txt"), "w") as handle:
+        handle.writelines(line + "\n" for line in summary)
+    with open(os.path.join(args.out, "cases.txt"), "w") as handle:
+        handle.write(f"{len(lines)}\n")
+        handle.writelines(line + "\n" for line in lines)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
