@@ -57,7 +57,6 @@ module erf_intake (
 
   localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam GEN_W = `ERF_GEN_W;
-  localparam GEN_LOG2 = $clog2(GEN_W);
   localparam TAG_W = `ERF_TAG_W;
   localparam CHAN_W = `ERF_CHAN_W;
   localparam INDEX_W = 5;
@@ -277,8 +276,14 @@ module erf_intake (
 
   // generation and beat checks
   // A beat is stale once its context's generation has moved, and every later beat of the response stays stale.
-  wire [CTX_W+GEN_LOG2-1:0] gen_base = {pkt_ctx_reg, {GEN_LOG2{1'b0}}};
-  wire [GEN_W-1:0] gen_now = ctx_gen[gen_base+:GEN_W];
+  reg [GEN_W-1:0] gen_now;
+  integer gen_index;
+  always @(*) begin
+    gen_now = {GEN_W{1'b0}};
+    for (gen_index = 0; gen_index < CONTEXTS; gen_index = gen_index + 1) begin
+      gen_now = gen_now | ({GEN_W{pkt_ctx_reg == gen_index[CTX_W-1:0]}} & ctx_gen[gen_index*GEN_W+:GEN_W]);
+    end
+  end
   wire stale_beat = (gen_now != pkt_gen_reg) || (!s1_first_reg && pkt_dead_reg);
   wire over = (s1_beat_reg == BEAT_OVER);
   wire forward = s1_valid_reg && pkt_busy_reg && pkt_status_ok_reg && !stale_beat && !over
