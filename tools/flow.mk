@@ -32,6 +32,8 @@ ELAB_BUILDS := default $(LOW_CORNER) asap7
 ELAB_BLACKBOXES ?=
 
 SIM_TIMEOUT ?= 600
+# A limit in seconds that replaces every test's own, for runs of mutants
+SIM_TIMEOUT_OVERRIDE ?=
 
 # ---------------------------------------------------------------------------------------------------------------------
 # lint
@@ -117,22 +119,23 @@ test_runs = $(foreach t,$(1),$(if $($(t)_SEEDS),$(foreach s,$($(t)_SEEDS),$(t)/$
 
 POPPY_SIM = $(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $(addprefix +define+,$($(1)_DEFINES)) \
   $(addprefix -G,$($(1)_PARAMS)) $(addprefix +,$($(1)_PLUSARGS)) --top $($(1)_TOP) --seed $(2) \
-  --two-state=random:$(2) --two-state-module $($(1)_DUT)
+  --two-state=random:$(2) --two-state-module $($(1)_DUT) --status $(BUILD)/test/$(1)/seed$(2).status
 
 # $(1) test, $(2) seed
 define sim_rule
 .PHONY: sim-$(1)-$(2)
 sim-$(1)-$(2):
 	@mkdir -p $(BUILD)/test/$(1)
-	@rm -f $(BUILD)/test/$(1)/seed$(2).log $(BUILD)/test/$(1)/seed$(2).result
+	@rm -f $(BUILD)/test/$(1)/seed$(2).log $(BUILD)/test/$(1)/seed$(2).result $(BUILD)/test/$(1)/seed$(2).status
 	@cd $(ROOT) && status=0; \
 	  if [ -n "$($(1)_FILES)" ] && [ -n "$($(1)_TOP)" ] && [ -n "$($(1)_DUT)" ]; then \
-	    timeout $(or $($(1)_TIMEOUT),$(SIM_TIMEOUT)) $(call POPPY_SIM,$(1),$(2)) \
+	    timeout $(or $(SIM_TIMEOUT_OVERRIDE),$($(1)_TIMEOUT),$(SIM_TIMEOUT)) $(call POPPY_SIM,$(1),$(2)) \
 	      > $(BUILD)/test/$(1)/seed$(2).log 2>&1 || status=$$$$?; \
 	  else \
 	    echo "dv/tests.mk: $(1) needs $(1)_FILES, $(1)_TOP and $(1)_DUT" > $(BUILD)/test/$(1)/seed$(2).log; status=2; \
 	  fi; \
-	  tools/judge_test.sh $(1) $(2) $$$$status $(BUILD)/test/$(1)/seed$(2).log > $(BUILD)/test/$(1)/seed$(2).result; \
+	  tools/judge_test.sh $(1) $(2) $$$$status $(BUILD)/test/$(1)/seed$(2).log $(BUILD)/test/$(1)/seed$(2).status \
+	    > $(BUILD)/test/$(1)/seed$(2).result; \
 	  cat $(BUILD)/test/$(1)/seed$(2).result
 endef
 
@@ -165,3 +168,44 @@ sim-model_selftest-0:
 	    echo "FAIL model_selftest: exit $$status, $$(tail -1 $(MODEL_SELFTEST_DIR)/seed0.log | cut -c1-120)"; \
 	  fi > $(MODEL_SELFTEST_DIR)/seed0.result; \
 	  cat $(MODEL_SELFTEST_DIR)/seed0.result
+
+# ---------------------------------------------------------------------------------------------------------------------
+# synthesis: gatesyn runs tools/synth.tcl on the ASAP7 settings of syn/asap7.mk, and synth_report.py reads its reports
+
+include $(ROOT)/syn/asap7.mk
+
+# the full-size design
+SYNTH_PARAMS := CIRC=256 CONTEXTS=32 SOFT_BITS=3 STRIPE_MAX=31
+SYNTH_THREADS ?= 2
+
+# make synth-unit UNIT=module PARAMS="NAME=VALUE ..." [LIST="file lists"]
+UNIT ?=
+PARAMS ?=
+LIST ?= $(RTL_LIST)
+
+comma := ,
+space := $(subst ,, )
+commas = $(subst $(space),$(comma),$(strip $(1)))
+UNIT_DIR = $(BUILD)/synth/$(UNIT)$(if $(strip $(PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(PARAMS)))))
+
+# $(1) folder, $(2) top, $(3) file lists, $(4) parameters
+define run_synth
+@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(PLATFORM_DIR)" ]; then \
+	  echo "synth: FLOW_HOME does not lead to the asap7 platform ($(PLATFORM_DIR)), so nothing was synthesized"; exit 1; fi
+@rm -rf $(1) && mkdir -p $(1)
+@echo "synth: $(2) $(strip $(4)) into $(1)"
+@cd $(ROOT) && status=0; $(GATESYN) --run-record $(1)/synth.json tools/synth.tcl top=$(2) out=$(1) \
+	  lists=$(call commas,$(3)) params=$(call commas,$(4)) defines=ERF_ASAP7_MACROS \
+	  libs=$(call commas,$(WC_LIB_FILES) $(ADDITIONAL_LIBS)) lefs=$(call commas,$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)) \
+	  dont_use='$(call commas,$(DONT_USE_CELLS))' sdc=$(SDC_FILE) threads=$(SYNTH_THREADS) \
+	  > $(1)/synth.log 2>&1 || status=$$?; \
+	  $(PYTHON) tools/synth_report.py --dir $(1) --top $(2) --status $$status
+endef
+
+.PHONY: synth-full synth-one
+synth-full: top-check
+	$(call run_synth,$(BUILD)/synth/$(TOP),$(TOP),$(RTL_LIST),$(SYNTH_PARAMS))
+
+synth-one:
+	@if [ -z "$(UNIT)" ]; then echo "make synth-unit needs UNIT=module, and PARAMS=\"NAME=VALUE ...\" if any"; exit 1; fi
+	$(call run_synth,$(UNIT_DIR),$(UNIT),$(LIST),$(PARAMS))
