@@ -6,7 +6,11 @@ include dv/tests.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth pnr
+.PHONY: coverage formal mutants synth synth-unit pnr
+
+# Units whose mutants run in CI. A unit joins in the landing where its own tests first pass.
+MUTANT_UNITS :=
+MUTANT_JOBS ?= 2
 
 help:
 	@echo "make lint         lint every shipped build of erf_top"
@@ -17,6 +21,9 @@ help:
 	@echo "make test-unit    run the unit tests only"
 	@echo "make test-model   run the reference model's self-test"
 	@echo "make test-NAME    run one test on all its seeds"
+	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
+	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
+	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
 	@echo "make clean        remove build/"
 
 lint: $(LINT_TARGETS)
@@ -44,7 +51,16 @@ test-model: sim-model_selftest-0
 clean:
 	rm -rf build
 
+mutants:
+	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
+	  echo "mutants: no unit has joined yet (MUTANT_UNITS is empty), so nothing was checked"; exit 1; fi
+	@cd $(ROOT) && $(PYTHON) dv/mutants/mutate.py run --units $(call commas,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
+
+synth: synth-full
+
+synth-unit: synth-one
+
 # not built yet
-coverage formal mutants synth pnr:
+coverage formal pnr:
 	@echo "make $@: this target is not built yet, so nothing was checked"
 	@exit 1

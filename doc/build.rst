@@ -36,11 +36,19 @@ Targets
    * - ``make sim-NAME-SEED``
      - one run, for example ``make sim-ram_sp_asap7-2``, which prints its result line but leaves the verdict to the
        targets above
+   * - ``make mutants``
+     - runs the mutants of the units in ``MUTANT_UNITS`` against their tests (see ``dv/mutants/mutants.rst``)
+   * - ``make synth``
+     - synthesizes the full-size ``erf_top`` for ASAP7 at the slow corner and summarizes area, RAM macros and the
+       worst paths per unit
+   * - ``make synth-unit UNIT=module``
+     - the same for one module, with ``PARAMS="NAME=VALUE ..."`` and, for a module that ``rtl/erf.f`` does not
+       list yet, ``LIST="file lists"``
    * - ``make clean``
      - removes ``build/``
 
-The targets ``coverage``, ``formal``, ``mutants``, ``synth`` and ``pnr`` are not built yet. They fail with a message
-that says so, because a check that did not run must never look like a pass.
+The targets ``coverage``, ``formal`` and ``pnr`` are not built yet. They fail with a message that says so, because a
+check that did not run must never look like a pass.
 
 Use ``make -j2 test`` or more jobs to run tests in parallel. Every run writes ``build/test/NAME/seedN.log`` and a one-line
 ``seedN.result``, and the target ends with a line such as ``test: 15 passed, 0 failed``. Lint and elaboration logs are in
@@ -153,3 +161,55 @@ arrays of the design.
 The macros give no defined read data after a write or an idle cycle, so both wrappers keep the last word read in a
 hold register. The macro models in ``rtl/asap7`` drive X in those cycles, and the unit tests run both wrappers with
 the macros against the same reference as the flop build.
+
+Synthesis
+---------
+
+Synthesis reads the RTL with ``ERF_ASAP7_MACROS`` defined, so every array over 4,096 bits becomes macro tiles, and
+takes the macros as black boxes with the timing of their Liberty files. ``syn/asap7.mk`` names the slow-corner RVT
+libraries, the macros and the cells we do not use, in the variables of OpenROAD-flow-scripts, and ``syn/erf.sdc``
+holds the constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock ``clk``
+     - 2,222 ps (450 MHz), setup uncertainty 50 ps, hold uncertainty 20 ps
+   * - input delay, every input but ``clk``
+     - 667 ps maximum, 67 ps minimum
+   * - output delay, every output
+     - 667 ps maximum, 0 minimum
+   * - ``rst``, ``rst_por``
+     - false path from the port until the reset trees are built
+
+Both resets are synchronous and reach most registers over one net each, which stays unbuffered until placement.
+Before placement we time data pins only, so synthesis cuts the paths from the two reset ports. Layout sets
+``ERF_TIME_RESETS=1`` once the reset trees exist, and the same SDC then times the resets like any other input.
+
+The unit modules, which the top instantiates directly, keep their hierarchy, so area and paths can be told per unit.
+A run writes its reports to ``build/synth/<module>`` (``make synth-unit`` adds the parameters to the name).
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``summary.txt``
+     - cells, area, RAM macros and worst endpoint slack per unit, and the totals
+   * - ``cells.txt``
+     - count and area of every cell kind, per module
+   * - ``paths.txt``
+     - the three worst endpoints inside each unit
+   * - ``results.txt``, ``estimate.txt``, ``worst_path.txt``
+     - totals, the paths behind the layout estimate, and the worst path in full
+   * - ``memories.txt``
+     - arrays that stay in flops
+   * - ``netlist.v``, ``synth.log``
+     - the netlist and the log
+
+The run fails if a report is missing, empty or holds a line that the summary does not read, if cells or area disagree
+between reports, or if the layout estimate misses the clock. The slack per unit comes from a timing with ideal clocks
+and wires by fan-out, before any repair. High-fanout nets count there unbuffered, so it is a pessimistic guide, and
+the verdict on the clock is the layout estimate.

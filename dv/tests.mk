@@ -47,3 +47,6 @@ ram_1r1w_asap7_FILES := rtl/erf_asap7.f dv/unit/common/erf_ram_1r1w_tb.f
 ram_1r1w_asap7_TOP := erf_ram_1r1w_tb
 ram_1r1w_asap7_DUT := erf_ram_1r1w
 ram_1r1w_asap7_SEEDS := 1 2
+
+# LDPC decoder unit tests
+include dv/tests_ldpc.mk

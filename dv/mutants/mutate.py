@@ -1,0 +1,663 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into the mutant table, and run them against their tests."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+TEST_MAP = os.path.join(ROOT, "dv", "mutants", "tests.map")
+WORK = os.path.join(ROOT, "build", "mutants")
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "status", "draw"]
+TABLE_HEAD = [
+    "# Mutant table. Every row is a deliberate one-line fault, applied only to a copy of the repository under",
+    "# build/mutants/ID and never to rtl/. Rows are added by mutate.py draw and are never redrawn. A row is",
+    "# removed only when its mutant does not build or its line is gone. Columns are separated by tabs.",
+]
+
+# Units whose folders hold simulation models rather than RTL
+NOT_UNITS = {"asap7"}
+
+# Statuses that need no run
+SETTLED = {"equivalent", "waived"}
+WAIVER_LIMIT = 2
+
+DECLARATION = re.compile(
+    r"^(input|output|inout|wire|reg|logic|integer|genvar|localparam|parameter|module|endmodule|function|"
+    r"endfunction|task|endtask|generate|endgenerate|initial|always|end|begin|else\s*begin|default\s*:|`)\b"
+)
+CONDITION = re.compile(r"^(end\s+)?(else\s+)?if\s*\(")
+CASE_SELECT = re.compile(r"^case[xz]?\s*\(")
+ASSIGNMENT = re.compile(r"^(assign\s+)?[A-Za-z_][\w.]*(\s*\[[^;]*?\])*\s*(<=|=)(?!=)")
+CASE_ARM = re.compile(r"^[\w']+(\s*,\s*[\w']+)*\s*:\s*(?!begin)([A-Za-z_].*)$")
+RESET_IF = re.compile(r"^(end\s+)?(else\s+)?if\s*\(\s*!?\s*(rst|rst_n|rst_por|reset)\b[^)]*\)")
+# Words of a target name that mark control state, and words that mark a data path even beside those
+CONTROL_WORDS = {
+    "state", "valid", "ready", "busy", "done", "full", "empty", "count", "cnt", "ptr", "pointer", "grant", "mask",
+    "req", "request", "ack", "enable", "en", "last", "first", "found", "any", "start", "stop", "abort", "err",
+    "error", "flag", "pending", "active", "hit", "sel", "select", "phase", "iter", "layer", "step", "mode", "credit",
+    "budget", "deadline", "timer", "cycle", "cycles", "stall", "stalls", "wait", "quarantine", "guard", "owed",
+    "lock", "fire", "irq", "head", "tail", "tag", "gen", "we", "ce", "read", "write", "push", "pop", "retry",
+    "accept", "live", "kill", "commit", "ok", "allow", "clear", "load", "hold", "idle", "run", "need", "owner",
+}
+DATA_WORDS = {
+    "addr", "address", "data", "wdata", "rdata", "word", "words", "llr", "bin", "bins", "sum", "value", "payload",
+    "crc", "syndrome", "hist", "offset", "shift", "sign", "min", "magnitude",
+}
+
+
+TOKEN = re.compile(
+    r"\s*(?:(?P<number>\d*\s*'[sS]?[bBoOdDhH]\s*[0-9a-fA-FxXzZ_?]+|\d[\d_]*)"
+    r"|(?P<name>[A-Za-z_$][\w$]*)"
+    r"|(?P<op><<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|~&|~\||~\^|\^~|\+:|-:|[-+*/%<>!~&|^?:=(){}\[\],;.@#]))"
+)
+
+
+# ---------------------------------------------------------------------------------------------------------------------
+# reading RTL lines
+
+
+def strip_comments(lines):
+    """Code part of every line, with // and /* */ comments blanked."""
+    code = []
+    in_block = False
+    for text in lines:
+        out = []
+        i = 0
+        while i < len(text):
+            if in_block:
+                end = text.find("*/", i)
+                if end < 0:
+                    i = len(text)
+                else:
+                    in_block = False
+                    i = end + 2
+                continue
+            if text.startswith("//", i):
+                break
+            if text.startswith("/*", i):
+                in_block = True
+                i += 2
+                continue
+            if text[i] == '"':
+                end = text.find('"', i + 1)
+                end = len(text) if end < 0 else end + 1
+                out.append(text[i:end])
+                i = end
+                continue
+            out.append(text[i])
+            i += 1
+        code.append("".join(out).rstrip())
+    return code
+
+
+def tokens(code):
+    """(kind, text, start, end) for each token of a line of code."""
+    result = []
+    position = 0
+    while position < len(code):
+        match = TOKEN.match(code, position)
+        if not match or match.end() == position:
+            if code[position:].strip() == "":
+                break
+            return None
+        kind = match.lastgroup
+        result.append((kind, match.group(kind), match.start(kind), match.end(kind)))
+        position = match.end()
+    return result
+
+
+def flip_number(text):
+    """The literal with its lowest bit flipped, or None."""
+    match = re.fullmatch(r"(\d*)\s*'([sS]?)([bBoOdDhH])\s*([0-9a-fA-F_]+)", text)
+    if match:
+        width, signed, base, digits = match.groups()
+        radix = {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()]
+        value = int(digits.replace("_", ""), radix) ^ 1
+        if base.lower() == "b":
+            body = format(value, "b").rjust(len(digits.replace("_", "")), "0")
+        elif base.lower() == "o":
+            body = format(value, "o")
+        elif base.lower() == "h":
+            body = format(value, "x" if digits.islower() else "X")
+        else:
+            body = str(value)
+        return "%s'%s%s%s" % (width, signed, base, body)
+    if re.fullmatch(r"\d[\d_]*", text):
+        return str(int(text.replace("_", "")) ^ 1)
+    return None
+
+
+def mutations(code, statement):
+    """Every one-token fault of a statement line, as (operator, start, end, replacement)."""
+    toks = tokens(code)
+    if toks is None:
+        return []
+    found = []
+
+    # tokens of replication counts, as in {(A - B) {1'b0}}
+    counts = set()
+    for index, token in enumerate(toks):
+        if token[1] != "{":
+            continue
+        depth = 0
+        for inner in range(index + 1, len(toks)):
+            text = toks[inner][1]
+            if depth == 0 and text == "{":
+                counts.update(range(index + 1, inner))
+                break
+            if depth == 0 and text in (",", "}"):
+                break
+            if text in ("(", "[", "{"):
+                depth += 1
+            elif text in (")", "]", "}"):
+                depth -= 1
+
+    bracket = 0
+    paren = 0
+    assign_seen = statement == "condition"
+    for index, (kind, text, start, end) in enumerate(toks):
+        before = toks[index - 1] if index else None
+        after = toks[index + 1] if index + 1 < len(toks) else None
+        operand_before = before is not None and (before[0] in ("name", "number") or before[1] in (")", "]", "}"))
+        if kind == "op" and text == "[":
+            bracket += 1
+            continue
+        if kind == "op" and text == "]":
+            bracket -= 1
+            continue
+        if kind == "op" and text == "(":
+            paren += 1
+        if kind == "op" and text == ")":
+            paren -= 1
+        if bracket or index in counts:
+            continue
+        if kind == "op" and text in ("<=", "=") and not assign_seen and paren == 0:
+            assign_seen = True
+            continue
+        if not assign_seen:
+            continue
+        if kind == "number":
+            if after is not None and after[1] == "{":
+                continue
+            flipped = flip_number(text)
+            if flipped is not None:
+                found.append(("const", start, end, flipped))
+        elif kind == "op":
+            swap = {
+                "==": ("eq", "!="),
+                "!=": ("eq", "=="),
+                "&&": ("logic", "||"),
+                "||": ("logic", "&&"),
+                "<": ("relation", "<="),
+                "<=": ("relation", "<"),
+                ">": ("relation", ">="),
+                ">=": ("relation", ">"),
+            }
+            if text in swap:
+                found.append((swap[text][0], start, end, swap[text][1]))
+            elif text in ("&", "|") and operand_before:
+                found.append(("bitwise", start, end, "|" if text == "&" else "&"))
+            elif text in ("+", "-") and operand_before:
+                found.append(("arith", start, end, "-" if text == "+" else "+"))
+            elif text in ("~", "!") and not operand_before:
+                found.append(("invert", start, end, ""))
+    return found
+
+
+def condition_text(text):
+    """The text inside the parentheses of an if or case."""
+    start = text.find("(")
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return text[start + 1:index]
+    return text[start + 1:]
+
+
+def statement_kind(code):
+    """condition, assignment or None for a line of code that is not a statement start."""
+    text = code.strip()
+    if not text or text.startswith("for ") or text.startswith("for("):
+        return None
+    if CONDITION.match(text) or CASE_SELECT.match(text):
+        # generate branches and conditions on parameters alone shape the design rather than its logic
+        if re.search(r"\bbegin\s*:\s*g_\w+$", text):
+            return None
+        inside = condition_text(text)
+        if not re.search(r"\b[a-z_][a-z0-9_]*\b", re.sub(r"\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ]+", "", inside)):
+            return None
+        return "condition"
+    if DECLARATION.match(text):
+        return None
+    arm = CASE_ARM.match(text)
+    if arm:
+        text = arm.group(2)
+    if ASSIGNMENT.match(text) and text.endswith(";"):
+        return "assignment"
+    return None
+
+
+def target_name(code):
+    text = code.strip()
+    arm = CASE_ARM.match(text)
+    if arm:
+        text = arm.group(2)
+    text = re.sub(r"^assign\s+", "", text)
+    match = re.match(r"([A-Za-z_][\w.]*)", text)
+    return match.group(1).split(".")[-1] if match else ""
+
+
+def candidates(path):
+    """(line number, text, kind, options) of each statement line of one RTL file that has a fault to apply."""
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    code = strip_comments(lines)
+    result = []
+    reset_indent = None
+    in_initial = False
+    for number, (text, part) in enumerate(zip(lines, code), start=1):
+        stripped = part.strip()
+        indent = len(part) - len(part.lstrip())
+        if re.match(r"^initial\b", stripped):
+            in_initial = True
+        if in_initial:
+            if indent <= 2 and stripped.startswith("end"):
+                in_initial = False
+            continue
+        if reset_indent is not None and stripped and indent <= reset_indent and not RESET_IF.match(stripped):
+            reset_indent = None
+        if RESET_IF.match(stripped):
+            reset_indent = indent
+            continue
+        if "$" in stripped:
+            continue
+        kind = statement_kind(part)
+        if kind is None:
+            continue
+        options = mutations(part, kind)
+        in_reset = reset_indent is not None
+        if in_reset:
+            options = [("reset", s, e, r) for (op, s, e, r) in options if op == "const"]
+        if not options:
+            continue
+        words = set(target_name(part).lower().split("_"))
+        control = kind == "condition" or in_reset or (not words & DATA_WORDS and bool(words & CONTROL_WORDS))
+        result.append((number, text, "control" if control else "data", options))
+    return result
+
+
+# ---------------------------------------------------------------------------------------------------------------------
+# table and test map
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        sys.exit("mutants: no table at %s" % path)
+    with open(path, encoding="utf-8") as handle:
+        lines = [line.rstrip("\n") for line in handle if not line.startswith("#") and line.strip()]
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit("mutants: %s does not begin with the column line %s" % (path, "\t".join(COLUMNS)))
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit("mutants: row with %d fields in %s: %s" % (len(fields), path, line))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    with open(path + ".new", "w", encoding="utf-8") as handle:
+        handle.write("\n".join(TABLE_HEAD) + "\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+    os.replace(path + ".new", path)
+
+
+def read_test_map():
+    entries = []
+    with open(TEST_MAP, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split("#", 1)[0].split()
+            if words:
+                entries.append((words[0], words[1:]))
+    return entries
+
+
+def tests_for(path, entries):
+    for pattern, tests in entries:
+        if fnmatch.fnmatch(path, pattern):
+            return tests
+    return []
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 and parts[0] == "rtl" else ""
+
+
+def rtl_files(units):
+    files = []
+    for unit in units:
+        folder = os.path.join(ROOT, "rtl", unit)
+        if not os.path.isdir(folder):
+            sys.exit("mutants: no folder rtl/%s" % unit)
+        for name in sorted(os.listdir(folder)):
+            if name.endswith(".v"):
+                files.append("rtl/%s/%s" % (unit, name))
+    return files
+
+
+# ---------------------------------------------------------------------------------------------------------------------
+# draws
+
+
+def random_source(seed, purpose, size):
+    """A file of bytes from SHA-256 in counter mode, so that shuf gives the same order for the same seed."""
+    os.makedirs(WORK, exist_ok=True)
+    key = hashlib.sha256(("%s/%s" % (seed, purpose)).encode()).hexdigest()[:16]
+    path = os.path.join(WORK, "random-%s.bin" % key)
+    blocks = (size + 31) // 32
+    with open(path, "wb") as handle:
+        for counter in range(blocks):
+            handle.write(hashlib.sha256(("%s/%s/%d" % (seed, purpose, counter)).encode()).digest())
+    return path
+
+
+def shuffled(items, seed, purpose):
+    source = random_source(seed, purpose, 64 * len(items) + 4096)
+    text = "".join(item + "\n" for item in items)
+    result = subprocess.run(["shuf", "--random-source=" + source], input=text, capture_output=True, text=True,
+                            check=True)
+    return result.stdout.split("\n")[:-1]
+
+
+def draw(args):
+    rows = read_table(args.table)
+    entries = read_test_map()
+    units = [u for u in args.units.split(",") if u]
+    if not units:
+        sys.exit("mutants: draw needs --units")
+    if args.count < 1:
+        sys.exit("mutants: draw needs a --count of one or more")
+    control_quota = args.count - args.count // 2
+    data_quota = args.count // 2
+
+    taken = {(row["file"], row["old"].strip()) for row in rows}
+    pool = {}
+    missing = []
+    for path in rtl_files(units):
+        if not tests_for(path, entries):
+            missing.append(path)
+            continue
+        for number, text, kind, options in candidates(path):
+            pool["%s:%d" % (path, number)] = (path, number, text, kind, options)
+    if missing:
+        sys.exit("mutants: %s names no test for %s" % (os.path.relpath(TEST_MAP, ROOT), ", ".join(missing)))
+
+    order = shuffled(sorted(pool, key=lambda k: (k.split(":")[0], int(k.split(":")[1]))), args.seed, "lines")
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    added = []
+    quota = {"control": control_quota, "data": data_quota}
+    for key in order:
+        path, number, text, kind, options = pool[key]
+        if quota[kind] == 0 or (path, text.strip()) in taken:
+            continue
+        names = ["%d" % i for i in range(len(options))]
+        choice = int(shuffled(names, args.seed, key)[0])
+        operator, start, end, replacement = options[choice]
+        new_text = text[:start] + replacement + text[end:]
+        row = {
+            "id": "M%03d" % next_id,
+            "unit": unit_of(path),
+            "file": path,
+            "line": number,
+            "kind": kind,
+            "operator": operator,
+            "old": text.strip(),
+            "new": new_text.strip(),
+            "test": ",".join(tests_for(path, entries)),
+            "status": "not run",
+            "draw": args.seed,
+        }
+        added.append(row)
+        taken.add((path, text.strip()))
+        quota[kind] -= 1
+        next_id += 1
+        if not any(quota.values()):
+            break
+    if any(quota.values()):
+        print("mutants: the units gave too few lines: %d control and %d data short" % (quota["control"],
+                                                                                         quota["data"]))
+    write_table(args.table, rows + added)
+    for row in added:
+        print("%s %s %s:%s %s %s" % (row["id"], row["kind"], row["file"], row["line"], row["operator"], row["test"]))
+    print("mutants: %d rows added to %s" % (len(added), os.path.relpath(args.table, ROOT)))
+    return 0 if not any(quota.values()) else 1
+
+
+# ---------------------------------------------------------------------------------------------------------------------
+# runs
+
+
+def copy_tree(destination):
+    if os.path.exists(destination):
+        shutil.rmtree(destination)
+    shutil.copytree(ROOT, destination, symlinks=True,
+                    ignore=lambda folder, names: [n for n in names if folder == ROOT and n in ("build", ".git")])
+
+
+def locate(row, lines):
+    """Index of the row's line in the current file, or None if it is gone."""
+    number = int(row["line"])
+    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number - 1
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def run_make(folder, test, timeout):
+    environment = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        environment.pop(name, None)
+    command = ["make", "-C", folder, "--no-print-directory", "-j1", "test-" + test]
+    if timeout:
+        command.append("SIM_TIMEOUT_OVERRIDE=%d" % timeout)
+    started = time.time()
+    subprocess.run(command, env=environment, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    elapsed = time.time() - started
+    results = []
+    result_dir = os.path.join(folder, "build", "test", test)
+    if os.path.isdir(result_dir):
+        for name in sorted(os.listdir(result_dir)):
+            if name.endswith(".result"):
+                with open(os.path.join(result_dir, name), encoding="utf-8") as handle:
+                    results.append(handle.read().strip() or "FAIL %s %s: empty result" % (test, name))
+    return results, elapsed
+
+
+def judge(results):
+    """Verdict of one mutant from the result lines of its tests, with the line that decided it."""
+    if not results:
+        return "error", "no result"
+    for line in results:
+        if ": build error" in line:
+            return "no build", line
+    for line in results:
+        if line.startswith("FAIL ") and re.search(r": (simulator exit 1 |TEST FAILED|no TEST PASSED line)", line):
+            return "killed", line
+    for line in results:
+        if line.endswith(": time-out"):
+            return "time-out", line
+    for line in results:
+        if not line.startswith("PASS "):
+            return "error", line
+    return "survived", "%d runs passed" % len(results)
+
+
+def run_mutant(row, baseline, keep):
+    folder = os.path.join(WORK, row["id"])
+    path = os.path.join(ROOT, row["file"])
+    if not os.path.exists(path):
+        return "line gone", "no file %s" % row["file"]
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    index = locate(row, lines)
+    if index is None:
+        return "line gone", "%s no longer holds: %s" % (row["file"], row["old"])
+    for test in row["test"].split(","):
+        if baseline[test][0] != "passed":
+            return "error", "%s fails without the mutant: %s" % (test, baseline[test][1])
+
+    copy_tree(folder)
+    original = lines[index]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[index] = indent + row["new"]
+    with open(os.path.join(folder, row["file"]), "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+
+    results = []
+    for test in row["test"].split(","):
+        timeout = max(120, int(10 * baseline[test][2]))
+        found, _ = run_make(folder, test, timeout)
+        results += found
+        if judge(found)[0] in ("killed", "no build"):
+            break
+    verdict = judge(results)
+    if not keep:
+        shutil.rmtree(folder, ignore_errors=True)
+    return verdict
+
+
+def run(args):
+    rows = read_table(args.table)
+    units = {u for u in (args.units or "").split(",") if u}
+    ids = {i for i in (args.ids or "").split(",") if i}
+    chosen = [r for r in rows if (not units or r["unit"] in units) and (not ids or r["id"] in ids)]
+    if not chosen:
+        print("mutants: no row of %s fits units '%s' and ids '%s', so nothing was checked" % (
+            os.path.relpath(args.table, ROOT), args.units or "", args.ids or ""))
+        return 1
+
+    # the table is committed before any of its rows runs
+    if os.path.abspath(args.table) == TABLE:
+        head = subprocess.run(["git", "-C", ROOT, "rev-parse", "HEAD"], capture_output=True, text=True)
+        committed = subprocess.run(["git", "-C", ROOT, "show", "HEAD:dv/mutants/mutants.tsv"], capture_output=True,
+                                   text=True)
+        if head.returncode != 0:
+            print("mutants: no git history here (%s), so rows are not checked against the committed table" %
+                  head.stderr.strip()[:120])
+        else:
+            known = set()
+            for line in committed.stdout.splitlines():
+                fields = line.split("\t")
+                if len(fields) == len(COLUMNS) and not line.startswith("#"):
+                    row = dict(zip(COLUMNS, fields))
+                    known.add(tuple(row[c] for c in ("id", "file", "old", "new", "test")))
+            fresh = [r["id"] for r in chosen if tuple(r[c] for c in ("id", "file", "old", "new", "test")) not in known]
+            if fresh:
+                print("mutants: %s not committed yet, and the table is committed before any run" % ", ".join(fresh))
+                return 1
+
+    waived = [r for r in rows if r["status"] == "waived"]
+    if len(waived) > WAIVER_LIMIT:
+        print("mutants: %d rows are waived, more than %d" % (len(waived), WAIVER_LIMIT))
+        return 1
+    pending = [r for r in chosen if r["status"] not in SETTLED]
+    for row in chosen:
+        if row["status"] in SETTLED:
+            print("%s %-9s %s:%s, taken as settled in the table" % (row["id"], row["status"], row["file"],
+                                                                   row["line"]))
+
+    # the unchanged design must pass every named test first
+    baseline = {}
+    tests = sorted({t for r in pending for t in r["test"].split(",")})
+    if tests:
+        base = os.path.join(WORK, "baseline")
+        copy_tree(base)
+        for test in tests:
+            results, elapsed = run_make(base, test, None)
+            passed = bool(results) and all(line.startswith("PASS ") for line in results)
+            baseline[test] = ("passed" if passed else "failed", "; ".join(r for r in results if
+                                                                          not r.startswith("PASS "))[:200]
+                              or "no result", elapsed)
+            print("baseline %s: %s in %.0f s" % (test, baseline[test][0], elapsed))
+
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_mutant, row, baseline, args.keep): row for row in pending}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict, detail = future.result()
+            verdicts[row["id"]] = verdict
+            print("%s %-9s %s:%s %s -> %s | %s" % (row["id"], verdict, row["file"], row["line"], row["old"],
+                                                  row["new"], detail))
+
+    if args.record:
+        for row in rows:
+            if row["id"] in verdicts:
+                row["status"] = verdicts[row["id"]]
+        write_table(args.table, rows)
+
+    counts = {}
+    for verdict in verdicts.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    settled = len(chosen) - len(pending)
+    summary = ", ".join("%d %s" % (n, v) for v, n in sorted(counts.items()))
+    print("mutants: %d rows, %s%s" % (len(chosen), summary or "none run",
+                                      ", %d settled in the table" % settled if settled else ""))
+    return 0 if all(v == "killed" for v in verdicts.values()) else 1
+
+
+def show(args):
+    rows = read_table(args.table)
+    units = {u for u in (args.units or "").split(",") if u}
+    for row in rows:
+        if not units or row["unit"] in units:
+            print("%s %-7s %-8s %s:%s %s | %s -> %s | %s | %s" % (row["id"], row["unit"], row["kind"], row["file"],
+                                                                  row["line"], row["operator"], row["old"],
+                                                                  row["new"], row["test"], row["status"]))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=TABLE)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    parse_draw = commands.add_parser("draw", help="add rows drawn with shuf")
+    parse_draw.add_argument("--units", required=True, help="comma-separated folders under rtl/")
+    parse_draw.add_argument("--count", type=int, required=True)
+    parse_draw.add_argument("--seed", required=True, help="text from which shuf's random source is made")
+
+    parse_run = commands.add_parser("run", help="run rows against their tests")
+    parse_run.add_argument("--units", help="comma-separated units; all rows if left out")
+    parse_run.add_argument("--ids", help="comma-separated row ids")
+    parse_run.add_argument("--jobs", type=int, default=1)
+    parse_run.add_argument("--record", action="store_true", help="write the verdicts into the status column")
+    parse_run.add_argument("--keep", action="store_true", help="keep each mutant's copy under build/mutants")
+
+    parse_list = commands.add_parser("list", help="print the rows")
+    parse_list.add_argument("--units")
+
+    args = parser.parse_args()
+    args.table = os.path.abspath(args.table)
+    return {"draw": draw, "run": run, "list": show}[args.command](args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
