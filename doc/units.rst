@@ -234,3 +234,35 @@ Status
 
 ``erf_regs`` reads ``busy_contexts[8]`` and ``flow_idle`` from the flow sequencer, ``dec_busy`` from the decoder,
 ``writer_idle`` and ``guard_active`` from the writer, and ``quarantine_active`` from the read issuer.
+
+Sweep, valley fit and LLR calibration
+-------------------------------------
+
+The threshold calibration unit watches the intake's ``rd_done`` events itself and keeps those whose fold mode is
+``ERF_FOLD_SWEEP``. Each one writes ``rd_done_ones`` into count ``rd_done_index`` of the context's sweep word by
+read-modify-write. The flow sequencer counts the same events, and when all 16 senses of a threshold are in it asks for the
+fit. The unit serves requests in order behind its own count updates, so a fit always sees every count.
+
+.. code-block:: text
+
+   fit_req_valid          flow -> cal    1       event
+   fit_req_ctx, fit_req_gen
+   fit_req_offset         flow -> cal    8       the swept threshold's current offset (the sweep center)
+   fit_req_step           flow -> cal    8       sweep step
+   fit_rsp_valid          cal -> flow    1       event, in request order
+   fit_rsp_ctx, fit_rsp_gen
+   fit_rsp_offset         cal -> flow    8       new offset of the threshold
+   fit_rsp_edge           cal -> flow    1       the valley sat at the first or last bin
+   llr_req_valid          flow -> cal    1       event: recompute the calibrated table of a buffer
+   llr_req_ctx, llr_req_gen
+   llr_req_buf            flow -> cal    2
+   llr_req_neighbor       flow -> cal    1       16 classes instead of 8
+   llr_rsp_valid          cal -> flow    1       event after the last class is written
+   llr_rsp_ctx, llr_rsp_gen
+   tally_cells            llr -> cal     4*16*16  per buffer and class, from the mapper
+   tally_ones             llr -> cal     4*16*16
+   cal_wr_valid           cal -> llr     1       one calibrated class
+   cal_wr_buf, cal_wr_class, cal_wr_llr
+
+The exact arithmetic of the soft series, the sweep, the fit and the LLR calibration is given in *Soft reads and
+calibration rules*.

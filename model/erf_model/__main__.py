@@ -2,13 +2,14 @@
 
 import argparse
 import glob
+import json
 import os
 import sys
 import time
 
 import numpy as np
 
-from . import bp, cases, code, decoder, encode, nand
+from . import bp, cases, code, decoder, encode, flow, nand, stressed
 
 
 def command_code(args):
@@ -34,7 +35,7 @@ def command_case(args):
         results = cases.run_file(path, args.out)
         name = os.path.splitext(os.path.basename(path))[0]
         outcomes = ", ".join(f"{r.completion.summary()['outcome']}/{r.completion.summary()['reason']}"
-                             for r in results)
+                             for r in results if isinstance(r, flow.JobResult)) or "measured, not compared"
         print(f"{name}: {len(results)} completions ({outcomes})")
 
 
@@ -110,6 +111,32 @@ def command_image(args):
     print(f"wrote {len(block.images)} wordline images to {args.out}")
 
 
+def command_stressed(args):
+    start = time.perf_counter()
+    chosen, verdicts = stressed.select(args.circ, workers=args.jobs)
+    selected = time.perf_counter()
+    description = stressed.set_case(args.circ, chosen, verdicts)
+    os.makedirs(args.out, exist_ok=True)
+    path = os.path.join(args.out, "stressed_set.json")
+    with open(path, "w") as handle:
+        json.dump(description, handle, indent=1)
+        handle.write("\n")
+    cases.run(description, os.path.join(args.out, "stressed_set"), "stressed_set")
+    done = time.perf_counter()
+    print(f"stressed set at Z={args.circ}: {verdicts['selected']} pages from {verdicts['candidates']} candidates "
+          f"({verdicts['hard']} decoded hard, {verdicts['bound']} failed the bound)")
+    print(f"wrote {path} and its case files; selection {selected - start:.1f} s, files {done - selected:.1f} s")
+
+
+def command_stressed_reference(args):
+    description = cases.load(args.file)
+    start = time.perf_counter()
+    rows = stressed.reference(description, args.limit, args.program)
+    summary = stressed.report(rows)
+    summary["seconds"] = round(time.perf_counter() - start, 1)
+    print(json.dumps(summary))
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m erf_model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -153,6 +180,18 @@ def main(argv=None):
         p.add_argument(f"--{name}", type=int, default=default)
     p.add_argument("--out", default="build/model/image")
     p.set_defaults(handler=command_image)
+
+    p = sub.add_parser("stressed", help="select the stressed page set and write its case files")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--jobs", type=int, default=2, help="worker processes for the selection")
+    p.add_argument("--out", default="build/stressed")
+    p.set_defaults(handler=command_stressed)
+
+    p = sub.add_parser("stressed-reference", help="run a case's jobs through the flow model and count recoveries")
+    p.add_argument("file")
+    p.add_argument("--limit", type=int, help="run only the first jobs")
+    p.add_argument("--program", type=int, help="run every job with this program")
+    p.set_defaults(handler=command_stressed_reference)
 
     args = parser.parse_args(argv)
     return args.handler(args) or 0

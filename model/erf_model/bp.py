@@ -73,3 +73,23 @@ def decode(code, llr, limit=50):
         if not code.syndrome(decisions).any():
             return BpResult(True, iteration, decisions)
     return BpResult(False, limit, decisions)
+
+
+def level_error(level, offset, pe_cycles=0, retention=0, coupling=0):
+    """Probability that a cell of the two states around a read level senses on the wrong side of it."""
+    means = nand.state_means(retention)
+    sigma = nand.sigmas(pe_cycles)
+    cut = nand.threshold(level, offset) - 0.5
+    error = 0.0
+    for neighbor in range(nand.STATES):
+        error += 1.0 - _below(cut, means[level - 1] + coupling * neighbor, sigma[level - 1])
+        error += _below(cut, means[level] + coupling * neighbor, sigma[level])
+    return error / nand.STATES
+
+
+def ideal_center(page_type, pe_cycles=0, retention=0, coupling=0, span=range(-80, 41)):
+    """Offsets of the page type's levels that give the fewest raw errors for the given wear, retention and coupling."""
+    center = [0, 0, 0, 0]
+    for slot, level in enumerate(nand.PAGE_LEVELS[page_type]):
+        center[slot] = min(span, key=lambda o: level_error(level, o, pe_cycles, retention, coupling))
+    return center

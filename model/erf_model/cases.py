@@ -61,7 +61,7 @@ def apb_setup(case, z):
             writes.append((regs.DEFECT + 0x2000 * int(slot) + 4 * word, value))
 
     registers = case.get("registers", {})
-    for name in ("ERASED_LIMIT", "ZERO_LIMIT", "SYND_LIMIT", "DEC_OFFSET"):
+    for name in ("ERASED_LIMIT", "ZERO_LIMIT", "SYND_LIMIT", "DEC_OFFSET", "FLAT_LIMIT"):
         if name in registers:
             writes.append((regs.REGISTER_NAMES[name], _number(registers[name])))
     valid = 0x1F | (0x20 if case.get("retry_state") else 0) | (0x80 if case.get("defects") else 0)
@@ -89,6 +89,9 @@ def run(case, out_dir, name="case"):
     registers = regs.Registers(z)
     dies = flow.DieArray(z, case.get("dies", []))
     engine = flow.Engine(z, registers, dies)
+    measure = bool(case.get("measure"))
+    if measure and (case.get("faults") or any("apb" in item or "raw" in item for item in case.get("jobs", []))):
+        raise ValueError(f"{name}: a measured case holds plain jobs only")
     stimulus = []
 
     def apb(address, data):
@@ -111,12 +114,15 @@ def run(case, out_dir, name="case"):
             beats = [(int(t), _number(d)) for t, d in item["raw"]]
         else:
             beats = flow.job_beats(item)
-        for fault in case.get("faults", []):
-            if fault["job"] == job_number:
-                faults[engine.read_number + fault["read"]] = fault["kind"]
-        engine.faults = dict(faults)
-        produced, pending = engine.feed(beats)
-        results += produced
+        if measure:
+            results.append(item)
+        else:
+            for fault in case.get("faults", []):
+                if fault["job"] == job_number:
+                    faults[engine.read_number + fault["read"]] = fault["kind"]
+            engine.faults = dict(faults)
+            produced, pending = engine.feed(beats)
+            results += produced
         for tlast, data in beats:
             stimulus.append(f"job {tlast} {data:016x}")
         stimulus.append(f"wait {len(results)}")
@@ -128,6 +134,10 @@ def run(case, out_dir, name="case"):
     _write_dies(case, dies, out_dir)
     _write_lines(os.path.join(out_dir, "faults.txt"), [f"{number} {kind}" for number, kind in sorted(faults.items())])
     code_module.build(z).write_hex(os.path.join(out_dir, "code"))
+
+    if measure:
+        _write_measured(case, dies, results, out_dir, z)
+        return results
 
     completions, reads, pages = [], [], []
     for index, result in enumerate(results):
@@ -149,6 +159,21 @@ def run(case, out_dir, name="case"):
 
     _check_expectations(name, results, case.get("expect", []))
     return results
+
+
+def _write_measured(case, dies, jobs, out_dir, z):
+    """Files of a measured case: the data page each job must deliver, since outcomes are counted, not compared."""
+    pages = []
+    for index, job in enumerate(jobs):
+        page = dies.expected_page(job)
+        pages.append(f"page {index} {_number(job['dram']):012x}")
+        pages += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
+    _write_lines(os.path.join(out_dir, "expected_pages.txt"), pages)
+    _write_lines(os.path.join(out_dir, "manifest.txt"), [
+        f"circ {z}", "measure 1", f"completions {len(jobs)}", f"pages {len(jobs)}", "faults 0"])
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump({"jobs": len(jobs), "selection": case.get("selection", {})}, handle, indent=1)
+        handle.write("\n")
 
 
 def _write_lines(path, lines):

@@ -1,11 +1,11 @@
-"""Flow model of the hard-retry path: jobs, steps, reads, decodes and completion records."""
+"""Flow model: jobs, steps, reads, decodes and completion records."""
 
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import code as code_module
-from . import crc, decoder, nand, regs
+from . import calib, crc, decoder, nand, regs
 
 OUTCOME = {"corrected": 0, "rebuilt": 1, "erased": 2, "uncorrectable": 3, "bad_job": 4, "timeout": 5,
            "aborted": 6, "dram_error": 7}
@@ -17,6 +17,9 @@ RESULT = {"decode_ok": 0, "decode_fail": 1, "crc_fail": 2, "packet_rerun": 3, "p
 
 END_TARGET = 16
 HARD_TABLE = 0
+SOFT_TABLES = {1: 0, 3: 1, 5: 2, 7: 3}
+NEIGHBOR_TABLE = 5
+CAL_TABLE = 7
 
 
 # job descriptor
@@ -70,6 +73,11 @@ class Completion:
     last_step: int = 0
     decodes: int = 0
     trace: list = field(default_factory=list)
+    trace_count: int = None
+
+    def __post_init__(self):
+        if self.trace_count is None:
+            self.trace_count = len(self.trace)
 
     def beats(self):
         trace = 0
@@ -80,7 +88,8 @@ class Completion:
              | (self.iterations << 32) | (self.weight_valid << 37) | (min(self.steps, 255) << 40)
              | (min(self.weight, 0xFFFF) << 48)),
             (min(self.c01, 0xFFFF) << 32) | (min(self.c10, 0xFFFF) << 48),
-            regs.pack_offsets(self.offsets) | (self.last_step << 32) | (min(self.decodes, 255) << 40),
+            (regs.pack_offsets(self.offsets) | (self.last_step << 32) | (min(self.decodes, 255) << 40)
+             | (min(self.trace_count, 255) << 48)),
             trace,
         ]
 
@@ -90,7 +99,7 @@ class Completion:
         return {"tag": self.tag, "outcome": name, "reason": reason, "reads": self.reads,
                 "iterations": self.iterations, "first_weight": self.weight if self.weight_valid else None,
                 "steps": self.steps, "decodes": self.decodes, "c01": self.c01, "c10": self.c10,
-                "offsets": list(self.offsets), "last_step": self.last_step,
+                "offsets": list(self.offsets), "last_step": self.last_step, "trace_count": self.trace_count,
                 "trace": [[s, {v: k for k, v in RESULT.items()}[r]] for s, r in self.trace]}
 
 
@@ -178,8 +187,9 @@ def bias_bin(c01, c10):
 
 
 class Engine:
-    def __init__(self, z, registers, dies, faults=None):
+    def __init__(self, z, registers, dies, faults=None, soft_bits=3):
         self.z = z
+        self.soft_bits = soft_bits
         self.regs = registers
         self.dies = dies
         self.faults = dict(faults or {})
@@ -188,6 +198,7 @@ class Engine:
         self._code = None
         self._collected = []
         self._discarding = False
+        self.last_context = None
 
     # job stream
 
@@ -248,6 +259,7 @@ class Engine:
             return self._bad(beats[0], reason)
         job = job_fields(beats)
         state = _Context(job)
+        self.last_context = state
         if self.regs.valid(5):
             index = regs.retry_index(job["channel"], job["die"], job["plane"], job["page_type"])
             state.offsets = regs.unpack_offsets(int(self.regs.retry[index]))
@@ -264,83 +276,237 @@ class Engine:
         return JobResult(completion, state.descriptors, state.dram)
 
     def _program(self, job, state):
+        handlers = {regs.OPCODES["hard"]: self._hard, regs.OPCODES["soft"]: self._soft,
+                    regs.OPCODES["sweep"]: self._sweep, regs.OPCODES["calibrate"]: self._calibrate,
+                    regs.OPCODES["neighbor"]: self._neighbor}
         step = 0
         while True:
             if step >= END_TARGET:
                 return "uncorrectable", "exhausted"
             word = self.regs.step(job["program"], step)
-            if not regs.step_valid(word):
+            if not regs.step_valid(word, self.soft_bits):
                 return "bad_job", "bad_step"
             fields = regs.step_fields(word)
             if fields["op"] == regs.OPCODES["end"]:
                 return "uncorrectable", "exhausted"
-            if fields["op"] != regs.OPCODES["hard"]:
-                raise NotImplementedError(f"opcode {fields['op']} is outside the hard-retry model")
-            outcome = self._hard(job, state, step, fields)
-            if outcome is not None:
+            if fields["op"] not in handlers:
+                raise NotImplementedError(f"opcode {fields['op']} is outside the flow model")
+            outcome = handlers[fields["op"]](job, state, step, fields)
+            if isinstance(outcome, tuple):
                 return outcome
-            step = fields["fail"]
+            step = outcome
 
-    def _hard(self, job, state, step, fields):
-        """One hard-retry step; returns a final (outcome, reason) or None to take the failure target."""
-        packet_errors = 0
+    # reading steps
+
+    def _reading_step(self, job, state, step, count, make_reads):
+        """Start a reading step, issue its reads, and rerun it once after a short or long packet.
+
+        count(rerun) is the number of reads and make_reads(rerun) builds them once the step has started. Returns the
+        responses, a final (outcome, reason), or the string "fail" for the failure target. Every read of a started
+        step is issued, and responses are looked at in read order.
+        """
+        rerun = False
         while True:
-            if job["budget"] - state.reads < 1:
+            if job["budget"] - state.reads < count(rerun):
                 state.trace.append((step, RESULT["budget"]))
                 return "uncorrectable", "budget"
             state.steps += 1
             state.last_step = step
-            if not fields["adaptive"]:
-                state.offsets = self.regs.offset_set(fields["oset"], job["page_type"])
-            kind, bits = self._read(job, state)
+            reads = make_reads(rerun)
+            responses = [self._read(job, state, read) for read in reads]
+            abnormal = next(((read, kind, bits) for read, (kind, bits) in zip(reads, responses)
+                             if kind != "good" or read["classify"] and self._classify(bits) is not None), None)
+            if abnormal is None:
+                return [bits for _, bits in responses]
+            read, kind, bits = abnormal
             if kind in ("short", "long"):
-                packet_errors += 1
-                if packet_errors == 1:
+                if not rerun:
                     state.trace.append((step, RESULT["packet_rerun"]))
+                    rerun = True
                     continue
                 state.trace.append((step, RESULT["packet_fail"]))
-                return None
+                return "fail"
             if kind == "fail":
                 state.trace.append((step, RESULT["fail_status"]))
-                return self._escalate(job)
-            zeros = int((bits == 0).sum())
-            ones = bits.size - zeros
-            if zeros < self.regs["ERASED_LIMIT"]:
+                if read["own"]:
+                    return self._escalate(job)
+                return "fail"
+            if self._classify(bits) == "erased":
                 state.trace.append((step, RESULT["erased"]))
                 return "erased", "none"
-            if ones < self.regs["ZERO_LIMIT"]:
-                state.trace.append((step, RESULT["all_zero"]))
-                return self._escalate(job)
-            return self._decode(job, state, step, fields, bits)
+            state.trace.append((step, RESULT["all_zero"]))
+            return self._escalate(job)
 
-    def _read(self, job, state):
-        read = {"kind": 0, "level": 0, "offsets": list(state.offsets)}
-        read.update({k: job[k] for k in ("channel", "die", "plane", "page_type", "block", "wordline")})
-        state.descriptors.append(descriptor(0, 0, job["channel"], job["die"], job["plane"], job["page_type"],
-                                            job["block"], job["wordline"], state.offsets))
+    def _classify(self, bits):
+        zeros = int((bits == 0).sum())
+        if zeros < self.regs["ERASED_LIMIT"]:
+            return "erased"
+        if bits.size - zeros < self.regs["ZERO_LIMIT"]:
+            return "all_zero"
+        return None
+
+    def _page_read(self, job, offsets):
+        return {"kind": 0, "level": 0, "wordline": job["wordline"], "offsets": list(offsets), "own": True,
+                "classify": True}
+
+    def _level_sense(self, job, level, offset, wordline=None, own=True):
+        return {"kind": 1, "level": level, "wordline": job["wordline"] if wordline is None else wordline,
+                "offsets": [offset, 0, 0, 0], "own": own, "classify": False}
+
+    def _read(self, job, state, read):
+        request = {"kind": read["kind"], "level": read["level"], "offsets": list(read["offsets"])}
+        request.update({k: job[k] for k in ("channel", "die", "plane", "page_type", "block")})
+        request["wordline"] = read["wordline"]
+        state.descriptors.append(descriptor(read["kind"], read["level"], job["channel"], job["die"], job["plane"],
+                                            job["page_type"], job["block"], read["wordline"], read["offsets"]))
         state.reads += 1
         number = self.read_number
         self.read_number += 1
-        kind, bits = self.dies.sense(read)
+        kind, bits = self.dies.sense(request)
         return self.faults.get(number, kind), bits
 
     def _escalate(self, job):
         for index in range(16):
             if regs.step_fields(self.regs.step(job["program"], index))["op"] == regs.OPCODES["raid"]:
-                raise NotImplementedError("RAID steps are outside the hard-retry model")
+                raise NotImplementedError("RAID steps are outside the flow model")
         raise Dead()
 
-    def _decode(self, job, state, step, fields, bits):
+    # opcodes
+
+    def _hard(self, job, state, step, fields):
+        def make(rerun):
+            if not fields["adaptive"]:
+                state.offsets = self.regs.offset_set(fields["oset"], job["page_type"])
+            return [self._page_read(job, state.offsets)]
+
+        responses = self._reading_step(job, state, step, lambda rerun: 1, make)
+        if not isinstance(responses, list):
+            return self._lost(state, fields, responses)
+        calibrated = state.buffer.calibrated if state.buffer is not None else None
+        state.buffer = _Buffer(center=list(state.offsets), delta=0, reads=1, bins=responses[0].astype(np.int64),
+                               calibrated=calibrated)
+        return self._decode(job, state, step, fields, HARD_TABLE, neighbor=False)
+
+    def _lost(self, state, fields, outcome):
+        # A rerun has started to load the buffer, so what it held is gone.
+        if outcome != "fail":
+            return outcome
+        if state.buffer is not None:
+            state.buffer.reads = 0
+            state.buffer.tally_cells = state.buffer.tally_ones = None
+        return fields["fail"]
+
+    def _soft(self, job, state, step, fields):
+        reads, delta = fields["reads"], regs.signed8(fields["delta"])
+        held = state.buffer
+        extend = (fields["extend"] and held is not None and 1 <= held.reads < reads
+                  and (held.reads == 1 or held.delta == delta)
+                  and all(2 * abs(state.offsets[k] - held.center[k]) < abs(delta) for k in range(4)))
+        center = list(held.center) if extend else list(state.offsets)
+        first = held.reads if extend else 0
+
+        def count(rerun):
+            return reads if rerun else reads - first
+
+        def make(rerun):
+            start = 0 if rerun else first
+            return [self._page_read(job, offsets) for offsets in calib.soft_series(center, delta, start, reads - start)]
+
+        responses = self._reading_step(job, state, step, count, make)
+        if not isinstance(responses, list):
+            return self._lost(state, fields, responses)
+        top = (1 << self.soft_bits) - 1
+        if extend and len(responses) == reads - first:
+            bins = held.bins.copy()
+        else:
+            bins = np.zeros(144 * self.z, dtype=np.int64)
+        for bits in responses:
+            bins = np.minimum(bins + bits, top)
+        calibrated = held.calibrated if held is not None else None
+        state.buffer = _Buffer(center=center, delta=delta, reads=reads, bins=bins, calibrated=calibrated)
+        return self._decode(job, state, step, fields, fields["llr"], neighbor=bool(fields["neighbor"]))
+
+    def _sweep(self, job, state, step, fields):
+        levels = nand.PAGE_LEVELS[job["page_type"]] if job["page_type"] < len(nand.PAGE_LEVELS) else ()
+        swept = [k for k in range(len(levels)) if (fields["mask"] >> k) & 1]
+        sweep_step = fields["sweep_step"]
+        state.buffer = None
+
+        def make(rerun):
+            return [self._level_sense(job, levels[k], offset)
+                    for k in swept for offset in calib.sweep_series(state.offsets[k], sweep_step)]
+
+        responses = self._reading_step(job, state, step, lambda rerun: calib.SWEEP_SENSES * len(swept), make)
+        if not isinstance(responses, list):
+            return fields["fail"] if responses == "fail" else responses
+        edge = False
+        for position, k in enumerate(swept):
+            counts = [int(bits.sum()) for bits in responses[16 * position:16 * position + 16]]
+            valley = calib.fit_valley(counts, state.offsets[k], sweep_step, self.regs["FLAT_LIMIT"])
+            state.offsets[k] = valley.offset
+            state.valleys.append(valley)
+            edge = edge or valley.edge
+        state.trace.append((step, RESULT["sweep_edge" if edge else "sweep_ok"]))
+        return fields["fail"] if edge else step + 1
+
+    def _neighbor(self, job, state, step, fields):
+        state.buffer = None
+        state.neighbor = None
+        n = 144 * self.z
+        if job["wordline"] + 1 >= 1 << 12:
+            state.steps += 1
+            state.last_step = step
+            state.neighbor = np.ones(n, dtype=np.int64)
+            state.trace.append((step, RESULT["read_ok"]))
+            return step + 1
+
+        def make(rerun):
+            return [self._level_sense(job, calib.NEIGHBOR_LEVEL, 0, job["wordline"] + 1, own=False)]
+
+        responses = self._reading_step(job, state, step, lambda rerun: 1, make)
+        if not isinstance(responses, list):
+            return fields["fail"] if responses == "fail" else responses
+        state.neighbor = responses[0].astype(np.int64)
+        state.trace.append((step, RESULT["read_ok"]))
+        return step + 1
+
+    def _calibrate(self, job, state, step, fields):
+        held = state.buffer
+        if held is None or held.tally_cells is None:
+            return fields["fail"]
+        state.steps += 1
+        state.last_step = step
+        held.calibrated = calib.llr_table(held.tally_cells, held.tally_ones)
+        state.trace.append((step, RESULT["cal_ok"]))
+        return self._decode(job, state, step, fields, CAL_TABLE, neighbor=held.tally_neighbor)
+
+    # decoding
+
+    def _table(self, state, select, neighbor):
+        held = state.buffer
+        if select == CAL_TABLE:
+            if held.calibrated is not None:
+                return np.array(held.calibrated)
+            select = NEIGHBOR_TABLE if neighbor else SOFT_TABLES.get(held.reads, HARD_TABLE)
+        return self.regs.llr[select]
+
+    def _decode(self, job, state, step, fields, select, neighbor):
+        held = state.buffer
+        classes = held.bins
+        if neighbor:
+            bits = state.neighbor if state.neighbor is not None else np.zeros_like(held.bins)
+            classes = held.bins + 8 * bits
         defect = None
         if job["defect"] in (1, 2):
             defect = self.regs.defect[job["defect"] - 1]
         first = state.first_weight is None
-        result = decoder.decode(self.code(), self.regs.llr[HARD_TABLE], bits, defect, reads=1,
+        result = decoder.decode(self.code(), self._table(state, select, neighbor), classes, defect, reads=held.reads,
                                 limit=fields["iter"], offset=self.regs["DEC_OFFSET"],
                                 early_limit=self.regs["SYND_LIMIT"] if first else None)
         state.decodes += 1
         state.iterations = result.iterations
         state.c01, state.c10 = result.c01, result.c10
+        held.tally_cells, held.tally_ones, held.tally_neighbor = result.tally_cells, result.tally_ones, neighbor
         if first:
             state.first_weight = result.first_weight
         if result.escalated:
@@ -361,7 +527,19 @@ class Engine:
         r = bias_bin(result.c01, result.c10)
         state.offsets = [max(-128, min(127, state.offsets[k] + int(self.regs.bias[job["page_type"], k, r])))
                          for k in range(4)]
-        return None
+        return fields["fail"]
+
+
+@dataclass
+class _Buffer:
+    center: list
+    delta: int
+    reads: int
+    bins: np.ndarray
+    calibrated: list = None
+    tally_cells: np.ndarray = None
+    tally_ones: np.ndarray = None
+    tally_neighbor: bool = False
 
 
 @dataclass
@@ -379,3 +557,6 @@ class _Context:
     trace: list = field(default_factory=list)
     descriptors: list = field(default_factory=list)
     dram: tuple = None
+    buffer: _Buffer = None
+    neighbor: np.ndarray = None
+    valleys: list = field(default_factory=list)

@@ -102,8 +102,9 @@ def build_block(z, params, address=(0, 0, 0, 0)):
 
 
 def write_image(path, image):
+    words = np.asarray(image, dtype=np.int64) & 0xFFFF
     with open(path, "w") as handle:
-        handle.writelines(f"{int(v) & 0xFFFF:04x}\n" for v in image)
+        handle.write("\n".join(np.char.mod("%04x", words).tolist()) + "\n")
 
 
 def read_image(path):

@@ -5,7 +5,11 @@ import re
 import tempfile
 import unittest
 
+import numpy as np
+
 from erf_model import cases, flow, regs
+
+from .engine_cases import block_of, case, job, reads_of, run, trace_names
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HEADER = os.path.join(ROOT, "rtl", "common", "erf_defs.vh")
@@ -45,7 +49,13 @@ class Layouts(unittest.TestCase):
         self.assertEqual(field_value(beats[2], f["ERF_CPL_OFFSETS"]), 0x7F80_02FF)
         self.assertEqual(field_value(beats[2], f["ERF_CPL_LAST_STEP"]), 13)
         self.assertEqual(field_value(beats[2], f["ERF_CPL_DECODES"]), 7)
+        self.assertEqual(field_value(beats[2], f["ERF_CPL_TRACE_COUNT"]), 2)
         self.assertEqual(beats[3], 0x2831)
+        self.assertEqual(beats[2] >> 56, 0)
+        self.assertEqual(beats[2] & (0xF << 36), 0)
+        many = flow.Completion(tag=1, outcome=3, trace=[(1, 1)] * 300)
+        self.assertEqual(field_value(many.beats()[2], f["ERF_CPL_TRACE_COUNT"]), 255)
+        self.assertEqual(len(hex(many.beats()[3])) - 2, 16)
 
     def test_descriptor_matches_header(self):
         f = header_fields()
@@ -80,6 +90,15 @@ class Layouts(unittest.TestCase):
                             ("ERF_STEP_READS", 7), ("ERF_STEP_EXTEND", 1), ("ERF_STEP_NEIGHBOR", 1),
                             ("ERF_STEP_DELTA", 0xFC), ("ERF_STEP_THR_MASK", 9), ("ERF_STEP_SWEEP_STEP", 200)):
             self.assertEqual(field_value(word, f[name]), value, name)
+
+    def test_reserved_step_bits_match_header(self):
+        f = header_fields()
+        self.assertNotIn("ERF_STEP_CALIBRATED", f)
+        for name in ("ERF_STEP_RSVD_LO", "ERF_STEP_RSVD_HI"):
+            high, low = f[name]
+            mask = ((1 << (high - low + 1)) - 1) << low
+            self.assertEqual(regs.STEP_USED & mask, 0, name)
+            self.assertFalse(regs.step_valid(regs.step_word({"op": "hard", "fail": 1, "iter": 5}) | (1 << low)))
 
 
 class Steps(unittest.TestCase):
@@ -166,6 +185,9 @@ class JobStream(unittest.TestCase):
         self.assertEqual(self.reasons(e, self.job(dram=0x10)), [(7, "align")])
         self.assertEqual(self.reasons(e, self.job(defect=3)), [(7, "field")])
         self.assertEqual(self.reasons(e, self.job(defect=1, budget=0)), [(7, "unloaded")])
+        self.assertEqual(self.reasons(e, self.job(defect=2, budget=0)), [(7, "unloaded")])
+        self.assertEqual(self.reasons(e, self.job(defect=0, budget=0)), [(7, "field")])
+        self.assertEqual(self.reasons(e, self.job(defect=3, budget=0)), [(7, "field")])
         self.assertEqual(self.reasons(e, self.job(reserved=[0, 0, 1 << 63])), [(7, "field")])
         self.assertEqual(self.reasons(self.engine(enable=0), self.job(budget=0)), [(7, "unloaded")])
         self.assertEqual(self.reasons(self.engine(valid=0xEF), self.job()), [(7, "unloaded")])
@@ -180,6 +202,68 @@ class JobStream(unittest.TestCase):
                          [(1, "tlast"), (2, "tlast"), (4, "field")])
         results, pending = e.feed(self.job(tag=5, tlast=[0, 0]))
         self.assertEqual((results, pending), ([], True))
+
+
+class ProgramRules(unittest.TestCase):
+    hard = {"0": [{"op": "hard", "fail": 1, "iter": 1, "oset": 0},
+                  {"op": "hard", "fail": 16, "iter": 1, "oset": 1}]}
+
+    def test_budget_refusal_writes_a_trace_entry(self):
+        (result,), _ = run(case(self.hard, [job(budget=1)]))
+        completion = result.completion
+        self.assertEqual((completion.reason, completion.steps, completion.last_step, completion.reads),
+                         (flow.REASON["budget"], 1, 0, 1))
+        self.assertEqual(trace_names(completion), [(0, "decode_fail"), (1, "budget")])
+        self.assertEqual(completion.trace_count, 2)
+
+    def test_rerun_counts_as_a_start(self):
+        (result,), _ = run(case(self.hard, [job(budget=3)]), faults={0: "short"})
+        completion = result.completion
+        self.assertEqual((completion.steps, completion.reads, completion.decodes), (3, 3, 2))
+        self.assertEqual(trace_names(completion), [(0, "packet_rerun"), (0, "decode_fail"), (1, "decode_fail")])
+
+    def test_rerun_at_budget(self):
+        (result,), _ = run(case(self.hard, [job(budget=1)]), faults={0: "long"})
+        completion = result.completion
+        self.assertEqual((completion.outcome, completion.reason),
+                         (flow.OUTCOME["uncorrectable"], flow.REASON["budget"]))
+        self.assertEqual((completion.steps, completion.reads, completion.decodes), (1, 1, 0))
+        self.assertEqual(trace_names(completion), [(0, "packet_rerun"), (0, "budget")])
+
+    def test_erased_wins_over_all_zero(self):
+        limits = {"ERASED_LIMIT": 0xFFFF, "ZERO_LIMIT": 0xFFFF}
+        (result,), _ = run(case(self.hard, [job()], registers=limits))
+        self.assertEqual(result.completion.outcome, flow.OUTCOME["erased"])
+        (result,), _ = run(case(self.hard, [job()], registers={"ZERO_LIMIT": 0xFFFF}))
+        self.assertEqual(result.completion.reason, flow.REASON["dead_die"])
+
+    def test_offsets_beat_carries_every_slot(self):
+        sets = {"0": {"0": [3, -4, 5, -6]}, "1": {"0": [120, -128, 127, 1]}}
+        (result,), _ = run(case(self.hard, [job(page_type=0)], offset_sets=sets))
+        self.assertEqual([r["offsets"] for r in reads_of(result)], [[3, -4, 5, -6], [120, -128, 127, 1]])
+
+    def test_early_escalation_wins_over_a_holding_iteration(self):
+        # A defect cell maps to LLR 0, which reads as 0, so the first iteration holds on the codeword while the
+        # channel hard decision of that cell, stuck at 1, still fails its four checks.
+        probe = block_of(case({}, []))
+        cell = int(np.flatnonzero(probe.codewords[(1, 1)] == 0)[0])
+        die = {"channel": 0, "die": 0, "blocks": [{"plane": 0, "block": 0, "seed": 3, "wordlines": 3,
+                                                   "programmed": 3, "stuck": [[cell, 1]]}]}
+        program = {"0": [{"op": "hard", "fail": 16, "iter": 5, "oset": 0}]}
+        bias = {"1": {str(k): [7] * 16 for k in range(4)}}
+        outcomes = []
+        for limit in (3, 4):
+            description = case(program, [job(defect=1)], dies=[die], defects={"0": [cell]}, bias=bias,
+                               registers={"SYND_LIMIT": limit})
+            (result,), _ = run(description)
+            outcomes.append(result.completion)
+        escalated, corrected = outcomes
+        self.assertEqual((corrected.outcome, corrected.iterations, corrected.weight), (flow.OUTCOME["corrected"], 1, 4))
+        self.assertEqual((escalated.outcome, escalated.reason),
+                         (flow.OUTCOME["uncorrectable"], flow.REASON["dead_die"]))
+        self.assertEqual((escalated.iterations, escalated.c01, escalated.c10, escalated.weight), (1, 0, 0, 4))
+        self.assertEqual(escalated.offsets, [0, 0, 0, 0])
+        self.assertEqual(trace_names(escalated), [(0, "early_raid")])
 
 
 class CaseFiles(unittest.TestCase):
