@@ -45,6 +45,7 @@ module erf_cpl #(
   reg [RECORD_W-1:0] head_reg;
   reg latency_pending_reg;
   reg [31:0] latency_reg;
+  reg [31:0] cycle_ahead_reg;
 
   wire [RECORD_W-1:0] ram_rdata;
 
@@ -126,11 +127,21 @@ module erf_cpl #(
   end
 
   // latency, taken in the first cycle beat 0 is valid
+  // The subtract starts from a local copy of the counter, which is read all over the flow sequencer. The copy runs
+  // one ahead, so it equals cycle_count in every cycle after reset.
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle_ahead_reg <= 32'd0;
+    end else begin
+      cycle_ahead_reg <= cycle_count + 32'd1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       latency_reg <= 32'd0;
     end else if (head_valid_reg && latency_pending_reg) begin
-      latency_reg <= cycle_count - head_reg[95:64];
+      latency_reg <= cycle_ahead_reg - head_reg[95:64];
     end
   end
 

@@ -68,6 +68,8 @@ module erf_flow_intake (
   reg [63:0] beat1_reg;
   reg free_any_reg;
   reg [CTX_W-1:0] free_ctx_reg;
+  reg [31:0] deadline_field_reg;
+  (* keep *) reg [31:0] cycle_ahead_reg;
 
   reg [63:0] word0;
   reg [63:0] word1;
@@ -80,6 +82,10 @@ module erf_flow_intake (
   reg [CTX_W-1:0] free_ctx_next;
   reg free_any_next;
   integer i;
+
+  wire [16:0] deadline_low;
+  wire [15:0] deadline_high;
+  wire [15:0] deadline_high_carry;
 
   wire hold_ready;
   wire [HOLD_W-1:0] hold_data;
@@ -145,10 +151,39 @@ module erf_flow_intake (
     end
   end
 
+  // The deadline is summed from registers only. The field is cleared at the end of every job, so a job cut short by
+  // TLAST gets no deadline, which is harmless because it completes as bad at once. The counter copy runs one ahead,
+  // so it equals cycle_count in every cycle after reset, and keep stops synthesis from merging it into the counter.
+  always @(posedge clk) begin
+    if (rst) begin
+      deadline_field_reg <= 32'd0;
+    end else if (beat_fire && !discard_reg) begin
+      if (job_end) begin
+        deadline_field_reg <= 32'd0;
+      end else if (beat_reg == BEAT_1) begin
+        deadline_field_reg <= s_job_tdata[`ERF_JOB_DEADLINE];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle_ahead_reg <= 32'd0;
+    end else begin
+      cycle_ahead_reg <= cycle_count + 32'd1;
+    end
+  end
+
   assign accept_valid = job_fire;
   assign accept_ctx = free_ctx_reg;
   assign accept_tag = word0[`ERF_JOB_TAG];
-  assign accept_deadline = cycle_count + word1[`ERF_JOB_DEADLINE];
+
+  // The sum feeds 32 context registers, so it is split into halves and the upper half is chosen by the lower
+  // carry, which keeps a slow ripple adder off this path.
+  assign deadline_low = {1'b0, cycle_ahead_reg[15:0]} + {1'b0, deadline_field_reg[15:0]};
+  assign deadline_high = cycle_ahead_reg[31:16] + deadline_field_reg[31:16];
+  assign deadline_high_carry = cycle_ahead_reg[31:16] + deadline_field_reg[31:16] + 16'd1;
+  assign accept_deadline = {deadline_low[16] ? deadline_high_carry : deadline_high, deadline_low[15:0]};
 
   // beat counter and discard
   always @(posedge clk) begin

@@ -6,6 +6,7 @@ module erf_ldpc_app_mem #(
 ) (
     clk,
     rd_en,
+    rd_next_addr,
     rd_addr,
     rd_data,
     init_wr_en,
@@ -19,10 +20,14 @@ module erf_ldpc_app_mem #(
 );
 
   localparam WORD_W = CIRC * `ERF_APP_W;
+  localparam GROUP_W = 256;
+  localparam GROUPS = (WORD_W % GROUP_W == 0) ? WORD_W / GROUP_W : 1;
+  localparam SLICE_W = WORD_W / GROUPS;
 
   input wire clk;
   input wire rd_en;
-  input wire [`ERF_COL_W-1:0] rd_addr;
+  input wire [`ERF_COL_W-1:0] rd_next_addr;
+  output wire [`ERF_COL_W-1:0] rd_addr;
   output wire [WORD_W-1:0] rd_data;
   input wire init_wr_en;
   input wire [`ERF_COL_W-1:0] init_wr_addr;
@@ -40,17 +45,33 @@ module erf_ldpc_app_mem #(
   assign wr_addr = init_wr_en ? init_wr_addr : update_wr_addr;
   assign wr_data = init_wr_en ? init_wr_data : update_wr_data;
 
-  erf_ram_1r1w #(
-      .DEPTH(`ERF_BLOCK_COLS),
-      .WIDTH(WORD_W)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (rd_en),
-      .rd_addr(rd_addr),
-      .rd_data(rd_data),
-      .wr_en  (wr_en),
-      .wr_addr(wr_addr),
-      .wr_data(wr_data)
-  );
+  // The word is split into slices of 256 bits (eight macro tiles at most), each with its own copy of the read
+  // address register. One register cannot drive the address pins of all 64 tiles at full size within the clock,
+  // and keep stops synthesis from merging the equal copies again.
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      (* keep *) reg [`ERF_COL_W-1:0] rd_addr_reg;
+
+      always @(posedge clk) begin
+        rd_addr_reg <= rd_next_addr;
+      end
+
+      erf_ram_1r1w #(
+          .DEPTH(`ERF_BLOCK_COLS),
+          .WIDTH(SLICE_W)
+      ) u_ram (
+          .clk    (clk),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr_reg),
+          .rd_data(rd_data[g*SLICE_W+:SLICE_W]),
+          .wr_en  (wr_en),
+          .wr_addr(wr_addr),
+          .wr_data(wr_data[g*SLICE_W+:SLICE_W])
+      );
+    end
+  endgenerate
+
+  assign rd_addr = g_group[0].rd_addr_reg;
 
 endmodule

@@ -65,6 +65,7 @@ module erf_ldpc_ctrl #(
     head_layer,
     head_index,
     head_iter,
+    next_head_col,
     pop,
     board_flush,
     board_set_valid,
@@ -80,7 +81,7 @@ module erf_ldpc_ctrl #(
     iss_iter,
     iss_zero,
     app_rd_en,
-    app_rd_addr,
+    app_next_addr,
     req_valid,
     req_kind,
     req_col,
@@ -203,6 +204,7 @@ module erf_ldpc_ctrl #(
   input wire [LAYER_W-1:0] head_layer;
   input wire [INDEX_W-1:0] head_index;
   input wire [ITER_W-1:0] head_iter;
+  input wire [`ERF_COL_W-1:0] next_head_col;
   output wire pop;
   output wire board_flush;
   output wire board_set_valid;
@@ -218,7 +220,7 @@ module erf_ldpc_ctrl #(
   output wire [ITER_W-1:0] iss_iter;
   output wire iss_zero;
   output wire app_rd_en;
-  output wire [`ERF_COL_W-1:0] app_rd_addr;
+  output wire [`ERF_COL_W-1:0] app_next_addr;
   output wire req_valid;
   output wire [KIND_W-1:0] req_kind;
   output wire [`ERF_COL_W-1:0] req_col;
@@ -272,6 +274,7 @@ module erf_ldpc_ctrl #(
   // schedule
   reg abort_reg;
   reg [`ERF_COL_W-1:0] col_reg;
+  reg [`ERF_COL_W-1:0] col_next;
   reg [ITER_W-1:0] iter_stop_reg;
   reg p2_active_reg;
   reg [LAYER_W-1:0] p2_layer_reg;
@@ -375,8 +378,10 @@ module erf_ldpc_ctrl #(
   assign iss_iter = head_iter;
   assign iss_zero = (head_iter == {{(ITER_W - 1) {1'b0}}, 1'b1});
 
+  // The APP memory registers its read address, so it gets the address of the next cycle: the column counter in the
+  // final pass and the head of the prefetch queue otherwise. Abort only withholds the read enable.
   assign app_rd_en = issue || final_issue;
-  assign app_rd_addr = final_issue ? col_reg : head_col;
+  assign app_next_addr = (state_next == S_FINAL) ? col_next : next_head_col;
 
   // soft-buffer requests: initialization, first-iteration hard decisions, final pass
   assign req_valid = init_issue || final_issue || (issue && iss_zero);
@@ -386,12 +391,17 @@ module erf_ldpc_ctrl #(
   assign req_last = (head_pos == LAST_POS);
 
   // column counter of initialization and final pass
-  always @(posedge clk) begin
+  always @* begin
+    col_next = col_reg;
     if (accept || (state_reg == S_DRAIN) || (state_reg == S_SLOT)) begin
-      col_reg <= {`ERF_COL_W{1'b0}};
+      col_next = {`ERF_COL_W{1'b0}};
     end else if (init_issue || final_issue) begin
-      col_reg <= col_reg + 1'b1;
+      col_next = col_reg + 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    col_reg <= col_next;
   end
 
   // pass-2 order of the two layers in flight, taken at issue

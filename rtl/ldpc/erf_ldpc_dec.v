@@ -203,6 +203,7 @@ module erf_ldpc_dec #(
   wire [LAYER_W-1:0] head_layer;
   wire [INDEX_W-1:0] head_index;
   wire [ITER_W-1:0] head_iter;
+  wire [`ERF_COL_W-1:0] next_head_col;
   wire pop;
 
   // scoreboard
@@ -224,7 +225,11 @@ module erf_ldpc_dec #(
 
   // APP memory
   wire app_rd_en;
+  wire [`ERF_COL_W-1:0] app_next_addr;
+  // the address in use, for the bound scoreboard checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`ERF_COL_W-1:0] app_rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [Z*APP_W-1:0] app_rd_data;
   wire app_wr_en;
   wire [`ERF_COL_W-1:0] app_wr_addr;
@@ -363,7 +368,8 @@ module erf_ldpc_dec #(
       .head_pos   (head_pos),
       .head_layer (head_layer),
       .head_index (head_index),
-      .head_iter  (head_iter)
+      .head_iter  (head_iter),
+      .next_col   (next_head_col)
   );
 
   erf_ldpc_scoreboard u_scoreboard (
@@ -439,6 +445,7 @@ module erf_ldpc_dec #(
       .head_layer         (head_layer),
       .head_index         (head_index),
       .head_iter          (head_iter),
+      .next_head_col      (next_head_col),
       .pop                (pop),
       .board_flush        (board_flush),
       .board_set_valid    (board_set_valid),
@@ -454,7 +461,7 @@ module erf_ldpc_dec #(
       .iss_iter           (iss_iter),
       .iss_zero           (iss_zero),
       .app_rd_en          (app_rd_en),
-      .app_rd_addr        (app_rd_addr),
+      .app_next_addr      (app_next_addr),
       .req_valid          (req_valid),
       .req_kind           (req_kind),
       .req_col            (req_col),
@@ -495,6 +502,7 @@ module erf_ldpc_dec #(
   ) u_app_mem (
       .clk           (clk),
       .rd_en         (app_rd_live),
+      .rd_next_addr  (app_next_addr),
       .rd_addr       (app_rd_addr),
       .rd_data       (app_rd_data),
       .init_wr_en    (init_wr_live),

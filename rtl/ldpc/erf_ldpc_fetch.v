@@ -28,7 +28,8 @@ module erf_ldpc_fetch #(
     head_pos,
     head_layer,
     head_index,
-    head_iter
+    head_iter,
+    next_col
 );
 
   localparam SHIFT_W = (CIRC > 1) ? $clog2(CIRC) : 1;
@@ -61,6 +62,7 @@ module erf_ldpc_fetch #(
   output wire [LAYER_W-1:0] head_layer;
   output wire [INDEX_W-1:0] head_index;
   output wire [`ERF_ITER_W-1:0] head_iter;
+  output wire [`ERF_COL_W-1:0] next_col;
 
   // walk position
   reg [INDEX_W-1:0] index_reg;
@@ -85,6 +87,9 @@ module erf_ldpc_fetch #(
   wire [ENTRY_W-1:0] head_entry;
   wire push;
   wire do_pop;
+  wire [PTR_W-1:0] step_ptr;
+  wire [`ERF_COL_W-1:0] stay_col;
+  wire [`ERF_COL_W-1:0] step_col;
 
   // The decoder starts and flushes the walk only while enable is low.
   assign fetch_req = enable && (iter_reg <= iter_stop)
@@ -162,5 +167,14 @@ module erf_ldpc_fetch #(
   assign head_valid = (count_reg != 0);
   assign head_entry = entry_reg[read_ptr_reg];
   assign {head_col, head_shift, head_pos2, head_pos, head_layer, head_index, head_iter} = head_entry;
+
+  // head column of the next cycle, for the APP read address registers
+  // Both candidates are ready early and the pop, which waits for the scoreboard, picks one last. A column pushed
+  // this cycle into the slot that becomes the head is taken from the table port.
+  assign step_ptr = read_ptr_reg + 1'b1;
+  assign stay_col = (push && (write_ptr_reg == read_ptr_reg)) ? fetch_col
+                  : entry_reg[read_ptr_reg][ENTRY_W-1-:`ERF_COL_W];
+  assign step_col = (push && (write_ptr_reg == step_ptr)) ? fetch_col : entry_reg[step_ptr][ENTRY_W-1-:`ERF_COL_W];
+  assign next_col = do_pop ? step_col : stay_col;
 
 endmodule

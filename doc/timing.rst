@@ -1,0 +1,198 @@
+Timing
+======
+
+The full-size design (``CIRC`` 256, ``CONTEXTS`` 32, ``SOFT_BITS`` 3, ``STRIPE_MAX`` 31) is synthesized for ASAP7 at
+the slow corner against the 450 MHz clock of ``syn/erf.sdc`` by ``make synth``. Every array over 4,096 bits becomes
+fakeram or fakeregfile tiles, and the unit modules keep their hierarchy, so each row below is one unit instance of
+``erf_top``. The constraints and the reports are described in the synthesis section of the build document.
+
+Two figures come out of a run. The layout estimate adds wires, a clock tree and buffers on high-fanout nets, and it
+decides whether the design meets the clock. Synthesis trades any time the estimate leaves over for area, so the
+estimate always lands a few picoseconds above zero when it is met. The slack per unit is the second figure, taken
+with ideal clocks and wires by fan-out before any buffering. It is pessimistic on nets of high fanout, and we use it
+to find paths that would be hard to close in layout.
+
+Results
+-------
+
+Measured by ``make synth`` with the RTL of all units as it stood when the long paths below were fixed. The flow
+sequencer, read issuer and calibration were still changing at that point, so their rows will move.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - cells
+     - area (um\ :sup:`2`)
+     - RAM macros
+     - worst slack (ps)
+     - worst path
+   * - ``u_axi``
+     - ``erf_axi_wr``
+     - 2,757
+     - 406
+     - 0
+     - 417
+     - abort tag register to the write address
+   * - ``u_cal``
+     - ``erf_thr_cal``
+     - 19,659
+     - 3,341
+     - 6
+     - 304
+     - sweep word to the fit histogram
+   * - ``u_cpl``
+     - ``erf_cpl``
+     - 2,066
+     - 676
+     - 6
+     - 115
+     - head record to the latency subtract
+   * - ``u_dec``
+     - ``erf_ldpc_dec``
+     - 205,156
+     - 71,120
+     - 225
+     - 116
+     - code-table request to the pass-2 table read
+   * - ``u_flow``
+     - ``erf_flow_seq``
+     - 102,433
+     - 18,300
+     - 20
+     - -162
+     - event queue pointer to the context lock in ``erf_flow_select``
+   * - ``u_intake``
+     - ``erf_intake``
+     - 2,581
+     - 389
+     - 0
+     - 800
+     - packet context to the class register
+   * - ``u_issue``
+     - ``erf_read_issue``
+     - 26,594
+     - 3,819
+     - 0
+     - -63
+     - channel counters to the selected context index
+   * - ``u_llr``
+     - ``erf_llr_map``
+     - 72,629
+     - 15,115
+     - 2
+     - 291
+     - bin buffer to the cell tally
+   * - ``u_obuf``
+     - ``erf_obuf``
+     - 6,114
+     - 3,684
+     - 8
+     - 1,027
+     - decoder state to the column index
+   * - ``u_regs``
+     - ``erf_regs``
+     - 1,354
+     - 188
+     - 0
+     - 511
+     - APB address to a capability register
+   * - ``u_soft``
+     - ``erf_soft_asm``
+     - 21,013
+     - 36,089
+     - 12
+     - 737
+     - context register to a soft buffer address
+   * - total
+     -
+     - 462,446
+     - 153,133
+     - 279
+     - -162
+     -
+
+The 279 macros are 129 ``fakeregfile_128x64``, 107 ``fakeregfile_32x46``, 14 ``fakeram7_256x256``, 12
+``fakeram_32x46``, 9 ``fakeram_64x20`` and 8 ``fakeram7_128x64``. The design holds 104,709 registers. The layout
+estimate meets the 2,222 ps clock with 9 ps to spare, and the latest path it sees runs from the step engine's
+command register into the read issuer's context selection.
+
+Paths we fixed
+--------------
+
+The first run met the layout estimate, but three paths failed by far in the ideal timing. Each was fixed in the RTL
+without touching the clock or the constraints, and the decoder unit tests and the top-level tests were run again
+after each change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - before (ps)
+     - after (ps)
+     - fix
+   * - ``u_dec`` APP read address to 64 register-file tiles
+     - -731
+     - 242
+     - The APP word is built in slices of 256 bits, eight tiles each, and every slice has its own copy of the read
+       address register. The copies load the address of the next cycle (the prefetch head after this cycle's pop,
+       or the final-pass column), so the read schedule and its stall count are unchanged.
+   * - ``u_flow`` ``s_job_tdata`` into the 32-bit deadline add
+     - -398
+     - 252
+     - The deadline field is registered from beat 1 and cleared at the end of each job, the cycle counter is copied
+       one cycle ahead into the intake, and the sum is split into two halves with a carry select.
+   * - ``u_cpl`` cycle counter into the 32-bit latency subtract
+     - -233
+     - 115
+     - The completion queue keeps its own copy of the cycle counter, one cycle ahead, so the subtract starts from
+       local registers.
+
+The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
+counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
+already did. It completes as a bad job straight away, so the deadline never came into play.
+
+The copied registers carry a ``keep`` attribute. Without it synthesis merges the equal copies back into one register,
+and the decoder's address path fails again.
+
+Paths that still miss
+---------------------
+
+These fail only in the ideal timing. They lie in units whose RTL was being changed while we measured, so we left
+them to their owners. The best slack is the best seen over the runs made for these fixes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - slack (ps)
+     - best slack (ps)
+     - file
+   * - event queue pointers to the context lock (32 endpoints)
+     - -162
+     - -100
+     - ``rtl/flow/erf_flow_select.v``
+   * - step engine stage 3 to the selected event's generation
+     - -119
+     - -119
+     - ``rtl/flow/erf_flow_select.v``
+   * - soft assembler buffer register to the grant queue
+     - -69
+     - -69
+     - ``rtl/flow/erf_flow_alloc.v``
+   * - channel counters to the selected context index
+     - -63
+     - -25
+     - ``rtl/io/erf_read_issue.v``
+   * - selected context to the read step register
+     - -37
+     - -37
+     - ``rtl/io/erf_read_issue.v``
+   * - grant queue pointer to its count
+     - -34
+     - -34
+     - ``rtl/flow/erf_flow_alloc.v``
+
+Each is a chain of some 30 gates of selection logic between two registers, with no wide adder or large fanout on
+it. Registering the selection one stage earlier, as was done for the deadline, should close each of them.
