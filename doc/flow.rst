@@ -4,7 +4,8 @@ Flow sequencer
 The flow sequencer (``erf_flow_seq``) turns each accepted job into one run of a step program in a recovery context, and
 ends it with exactly one completion record. We keep one record per context in a small RAM and serve all contexts with
 one step engine. Everything that can happen to a context arrives as an event: a new job, a buffer grant, a read result,
-a budget cut, a decode result, a bias result, a write result, a step start, a deadline or an abort. The engine takes at
+a budget cut, a decode result, a bias, fit or calibration result, a write result, a step start, a deadline or an
+abort. The engine takes at
 most one event per cycle, reads the context record, decides, writes the record back and posts the commands that follow
 from the decision to the other units.
 
@@ -32,6 +33,8 @@ The modules are:
      - engine stages, context record RAM, decode, write and completion queues
    * - ``erf_flow_decide``
      - the decision stage, one combinational block
+   * - ``erf_flow_step_plan``
+     - read plan of a starting step: extension of the held buffer and the step's read count
    * - ``erf_flow_alloc``
      - soft-buffer allocator
    * - ``erf_flow_tables``
@@ -82,7 +85,7 @@ Bits that parallel logic or other units need at once sit in flops:
      - 32 and 16 bits
      - absolute deadline (acceptance cycle plus the job's deadline) and the tag that aborts match
 
-Everything else is in the context record, one RAM word of 421 bits per context (``erf_flow_defs.vh``):
+Everything else is in the context record, one RAM word of 519 bits per context (``erf_flow_defs.vh``):
 
 .. list-table::
    :header-rows: 1
@@ -100,9 +103,17 @@ Everything else is in the context record, one RAM word of 421 bits per context (
    * - rerun, started, decoded
      - a packet error already reran this step; the read issuer counts reads for the job; a decode was queued
    * - held buffers
-     - valid bits and indices of the one or two soft buffers the context holds
+     - valid bits and indices of the primary buffer and the neighbor buffer the context holds
+   * - held reads, center, delta
+     - page reads folded in the primary buffer, and the center offsets and delta of their series
+   * - first read, clear, full count
+     - the running step's first read index, whether its setup clears the buffer, and its reads when rerun
+   * - tally valid, tally neighbor, calibrated
+     - the primary buffer was decoded (and in which class mode), and it has a calibrated table
+   * - sweep mask, sweep left, fitted offsets, edge
+     - thresholds of a sweep, those still to sense, the new offsets so far and whether a valley sat at an edge
    * - arrivals, expected
-     - good responses in, and needed, for the step's reads
+     - good responses in, and needed, for the step's reads (16 per threshold in a sweep)
    * - outcome, reason
      - set when the job ends
    * - completion fields
@@ -129,7 +140,7 @@ Each event source has its own queue, sized so that it can never overflow:
    * - read done
      - 64 entries
      - one per read tag; stale heads are dropped in the cycle they reach the head
-   * - budget cut, bias result, step start
+   * - budget cut, bias, fit and calibration results, step start
      - ``CONTEXTS`` entries each
      - a live context has at most one outstanding
    * - decode result
@@ -166,7 +177,8 @@ The engine is four stages after the selection register:
      - read the context record, the program RAM (job and step events) and the retry-state RAM (job events)
    * - 2
      - t + 2
-     - RAM data arrives; mux the offset set and the context's read count, check the step word, register all of it
+     - RAM data arrives; mux the offset set and the context's read count, check the step word, plan the step's reads,
+       register all of it
    * - 3
      - t + 3
      - decide: new record and commands
@@ -177,8 +189,9 @@ The engine is four stages after the selection register:
 Because the lock is held from selection to stage 4, two events of one context are never in flight, and the record read
 in stage 1 always sees the previous write. Events of different contexts enter every cycle. The widest combinational
 steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
-(also stage 2). Synthesis of the unit at ``CONTEXTS`` = 32 on the ASAP7 slow corner met 2.22 ns with 0.3 ns of slack,
-the RAMs built from flops.
+(also stage 2). Synthesis of the unit at ``CONTEXTS`` = 32 on the ASAP7 slow corner, timed with ideal clocks and wires
+estimated by fan-out, leaves the event selection about 40 ps short of 2.22 ns (a queue head's generation compare, the
+source arbiter and the pop) and every engine stage with at least 0.3 ns of slack.
 
 A hard retry job passes through the engine as follows (the numbers are the events of one context):
 
@@ -194,16 +207,76 @@ A hard retry job passes through the engine as follows (the numbers are the event
 6. Write-done event: the job ends as corrected, and the offsets are written back to retry state.
 7. Completion event: the record is turned into the 256-bit completion request.
 
-Step programs that name an opcode other than end and hard retry are refused at program write in this build, and a step
-word that fails its check when the step starts ends the job as a bad job with the reason *bad step*. New steps are added
-in the decision stage. The read-group, buffer-setup and decode commands already carry series, counts, fold modes,
-two-buffer grants and neighbor buffers.
+A step word that fails its check when the step starts ends the job as a bad job with the reason *bad step*. RAID steps
+(opcode 6) are refused at program write in this build, as are soft steps of more reads than ``SOFT_BITS`` holds.
+
+Soft reads, sweeps, neighbor reads and calibration
+--------------------------------------------------
+
+Every step that reads starts from a buffer grant, so its buffer is set up only once it is quiet and free of the decoder.
+A context that holds buffers and keeps them for the next step asks the allocator for them again (a *kept* request),
+and the grant comes as soon as they are quiet. A step that needs buffers it does not hold releases what it holds and asks
+for all it needs at once. The table shows what each step holds and reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - buffers
+     - reads
+     - then
+   * - hard retry
+     - keeps the primary buffer or asks for one; setup clears it
+     - one page read at the offsets, which become the buffer's center
+     - decode with table 0
+   * - soft read
+     - keeps the primary buffer or asks for one
+     - indices 0 to ``reads - 1`` around the offsets into a cleared buffer, or, when it extends, indices ``h`` to
+       ``reads - 1`` around the held center without a clear
+     - decode with the step's table in plain or neighbor class mode
+   * - threshold sweep
+     - releases both
+     - 16 level senses per swept threshold, one threshold at a time
+     - ``fit_req`` after the 16th sense, the next threshold after ``fit_rsp``
+   * - neighbor read
+     - releases both and asks for two
+     - one level sense of level 4 on wordline + 1 into the second buffer
+     - next step
+   * - LLR calibration
+     - keeps them
+     - none
+     - ``llr_req``, then a decode with table 7 in the class mode of the decode that left the tally
+
+The extension test runs in stage 2 (``erf_flow_step_plan``) on the record and the new step word: the step has
+``extend`` set, the buffer holds ``h`` page reads with ``1 <= h < reads``, the delta matches unless ``h`` is 1, and
+every offset is less than half a delta from the held center. For example, a hard retry at offsets 0 followed by soft
+3, 5 and 7 steps with a delta of 8 and a bias of 1 per failed decode reads 1 + 2 + 2 + 2 times. With a bias of 2 and a
+delta of 6, the soft 5 step finds the offsets 4 away, so it reads 5 times around the new offsets into a cleared buffer.
+The budget check counts the reads the step issues, and a rerun reads the whole step again. It is checked once more when
+the rerun's buffers are granted, because reads of the first try can still issue in the cycles before the generation
+steps.
+
+A sweep keeps the fitted offsets aside and writes them to the context's offsets only after the last threshold, so a
+rerun senses around the old ones again. The calibration unit keeps one count word per context, so the next threshold is
+sensed only after the fit of the previous one has answered. A valley at an edge on any threshold takes the failure
+target.
+
+The soft assembler reads neighbor bits through the decoder's neighbor buffer name. A primary buffer reads as all zero
+there, a buffer set up for a neighbor read gives its bit 0, and on wordline 4095 the neighbor buffer is set up to read as
+all ones without a read. So a plain decode names its own buffer as the neighbor buffer, the tally of a plain decode lands
+in classes 0 to 7 only, and a neighbor-conditioned decode without a neighbor read sees ``n = 0``.
+
+The calibrated table stays with the primary buffer through later hard and soft steps until a sweep, a neighbor step or
+the end of the job releases it. A table-7 decode of a buffer without one uses the static table of its read count, or
+table 5 in neighbor mode. A hard or soft step that takes its failure target after a second packet error keeps its
+buffers but marks them as holding no reads and no tally. A neighbor read that fails releases both buffers.
 
 Generations and leaving a step early
 ------------------------------------
 
-Every early exit takes the same path in stage 4: the context's generation steps, and its buffers go back to the
-allocator. That one increment is enough to cancel everything the context had started:
+Every early exit steps the context's generation in stage 4, and every exit except a rerun and a failed hard or soft
+step also hands its buffers back to the allocator. That one increment is enough to cancel everything the context had
+started:
 
 * the pending read group, whose remaining reads the issuer drops,
 * issued reads, whose responses the intake drops as stale (they still return their tags and channel credit),
@@ -211,12 +284,12 @@ allocator. That one increment is enough to cancel everything the context had sta
 * a queued write request, whose commit the flow refuses, so the writer frees the output slot.
 
 The exits are the end of a job (for any reason, including a deadline or abort), a rerun after a short or long packet,
-and taking the failure target after a second packet error. Commands posted in the same cycle carry the new
+and taking the failure target after a second packet error or a failed neighbor read. Commands posted in the same cycle carry the new
 generation, so a rerun's buffer request and read group are live.
 
-A rerun releases its buffer and asks for a fresh one, even though it could keep the old one. The allocator is the one
-place that waits for ``buf_quiet`` and for the decoder to let go of a buffer, so the stale packet still in the fold
-pipeline can never meet the rerun's cleared buffer. Every non-extending step does the same.
+A rerun keeps its buffers and asks for them again, so the neighbor read and the calibrated table survive it. The
+allocator is the one place that waits for ``buf_quiet`` and for the decoder to let go of a buffer, so a stale packet
+still in the fold pipeline can never meet the rerun's cleared buffer.
 
 Buffer allocator
 ----------------
@@ -227,6 +300,12 @@ free, quiet and not read by a decode, and all of them are granted in one cycle. 
 also withdraws its request, and a withdrawn entry is skipped when it reaches the head. A release and a grant to the same
 context in one cycle resolve as the release. No context waits for a buffer while holding one, so grants never
 deadlock.
+
+A kept request does not enter the order queue, because it takes nothing from anyone. It is granted, round robin among
+the waiting contexts and after any grant from the queue head, once every buffer the context owns is quiet and not read
+by a decode. That check is registered, which is safe because a waiting context has no read or decode of its own
+outstanding, so its buffers can only get quieter. A sweep asks the same way with no buffers, which gives it a grant at
+once and lets its reads start, like every other step's, from the grant.
 
 Deadlines, aborts and the commit point
 --------------------------------------
@@ -261,14 +340,15 @@ of the record, with ``m_cpl_tready`` high. In the flow the path is:
      - at most ``CONTEXTS``
    * - kill event through the engine
      - 5
-   * - completion events, admitted while the 2-entry record queue has room
-     - about 2 per 5 cycles, so at most ``2.5 * CONTEXTS``
+   * - completion events, admitted while the 4-entry record queue has room for one more than those in flight
+     - one per 4 cycles once the queue is full, the rate at which records leave, so at most ``4 * CONTEXTS``
    * - completion unit, four beats per record
-     - ``4 * CONTEXTS`` for the last of a burst
+     - overlaps the completion events, 4 more for the last record
 
-That is about ``10 + 7.5 * CONTEXTS`` cycles for the worst case of every context killed in one cycle, well inside the
-bound. The flow never waits for the decoder's abort or for a write that was not committed. The smoke run that aborts
-all 32 contexts with one tag saw the last record leave the flow 129 cycles after the abort.
+That is about ``14 + 5 * CONTEXTS`` cycles for the worst case of every context killed in one cycle, well inside the
+bound. The flow never waits for the decoder's abort or for a write that was not committed. The room for completion
+events is registered, which keeps the record count off the event selection, so the queue keeps one entry spare for an
+event chosen in the cycle the count is taken.
 
 Tables
 ------
@@ -312,3 +392,12 @@ step and at a rerun, erased, fail status, all-zero and early escalation, reruns,
 of all contexts in one cycle, a deadline swept across the decode end and the commit, 400 random jobs with
 backpressure, and a reset in mid-traffic. The bound checkers in ``dv/sva`` were on throughout. The unit's own
 testbench, written from the specification, is separate.
+
+The soft, sweep, neighbor and calibration steps were run in the top-level testbench against the reference model's
+output for cases written outside the repository, with the flow, allocator and soft-assembler checkers bound in: the
+1-3-5-7 ladder in 7 reads, a re-centred ladder and a delta of the other sign, a ladder stopped by the budget, two-
+and three-threshold sweeps with and without a valley at an edge, a neighbor step followed by a neighbor-conditioned soft
+step and its calibration (with the LLR mapper taking neighbor bits for every table, see below), calibration without a decoded buffer, a calibrated table kept through a hard step and through a
+failed soft step, packet errors in soft steps and sweeps, fail status in a soft-7 and in a neighbor read, and 20 such
+jobs at once at ``CONTEXTS`` of 4, 8 and 32 and under backpressure. A rerun of a sweep of more than one threshold was
+not compared, because the model issues every sense of a step before it looks at the responses.

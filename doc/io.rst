@@ -29,8 +29,8 @@ issued. The group is expanded one read at a time. Read ``i`` of a series takes t
    * - 2, sweep
      - slot 0 moved by ``delta * (i - 8)``, the other slots at the center
 
-``rg_delta`` is unsigned. Every moved offset saturates to -128 and 127, so a wide soft series at the edge of the range reads
-at the edge several times rather than wrapping.
+``rg_delta`` is signed for a soft series and unsigned (the sweep step) for a sweep series. Every moved offset saturates
+to -128 and 127, so a wide soft series at the edge of the range reads at the edge several times rather than wrapping.
 
 Arbitration
 ~~~~~~~~~~~

@@ -128,6 +128,11 @@ cycle later the column's ``CIRC`` cells are selected from each word, and the bin
 are registered, so ``sb_rd_bins`` and ``sb_rd_nbits`` are valid two cycles after the request and hold until the next one.
 The decoder owns a buffer's port whenever it reads it.
 
+Neighbor bits come from bit 0 only for a buffer whose last setup had ``buf_setup_neighbor`` set. A buffer set up
+without it reads as all zeros on ``sb_rd_nbits``, and one set up with ``buf_setup_ones`` as well reads as all ones
+without any read (the neighbor of wordline 4095). The flow sequencer names a plain decode's own buffer as its neighbor
+buffer, so plain decodes see ``n = 0``.
+
 LLR mapper
 ----------
 

@@ -1,7 +1,8 @@
 // Checker for erf_flow_alloc: a buffer has one owner and is granted only while quiet and not decoded
 module erf_flow_alloc_checker #(
     parameter int NB = 4,
-    parameter int BW = 2
+    parameter int BW = 2,
+    parameter int CTX_W = 5
 ) (
     input logic clk,
     input logic rst,
@@ -14,7 +15,10 @@ module erf_flow_alloc_checker #(
     input logic [NB-1:0] dec_buf_active,
     input logic order_push,
     input logic order_ready,
-    input logic slot_ready
+    input logic slot_ready,
+    input logic keep_fire,
+    input logic [CTX_W-1:0] keep_ctx,
+    input logic [CTX_W-1:0] owner[NB]
 );
 
   assert property (@(posedge clk) disable iff (rst) grant_fire |-> !owned[first_buf] && buf_quiet[first_buf] &&
@@ -32,11 +36,22 @@ module erf_flow_alloc_checker #(
   assert property (@(posedge clk) disable iff (rst) grant_fire |-> slot_ready)
   else $error("erf_flow_alloc: grant queue overflow");
 
+  // kept buffers are granted again only once quiet and free of the decoder
+  for (genvar b = 0; b < NB; b++) begin : g_keep
+    assert property (@(posedge clk) disable iff (rst)
+                     keep_fire && owned[b] && owner[b] == keep_ctx |-> buf_quiet[b] && !dec_buf_active[b])
+    else $error("erf_flow_alloc: buffer %0d kept by context %0d granted while busy", b, keep_ctx);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) keep_fire |-> slot_ready && !grant_fire)
+  else $error("erf_flow_alloc: kept grant without a grant slot");
+
 endmodule
 
 bind erf_flow_alloc erf_flow_alloc_checker #(
     .NB(NB),
-    .BW(BW)
+    .BW(BW),
+    .CTX_W(CTX_W)
 ) u_erf_flow_alloc_checker (
     .clk           (clk),
     .rst           (rst),
@@ -49,5 +64,8 @@ bind erf_flow_alloc erf_flow_alloc_checker #(
     .dec_buf_active(dec_buf_active),
     .order_push    (order_push),
     .order_ready   (order_ready),
-    .slot_ready    (slot_ready)
+    .slot_ready    (slot_ready),
+    .keep_fire     (keep_fire),
+    .keep_ctx      (keep_ctx),
+    .owner         (owner_reg)
 );

@@ -1,6 +1,7 @@
 // flow sequencer
 +incdir+rtl/flow
 rtl/flow/erf_flow_step_check.v
+rtl/flow/erf_flow_step_plan.v
 rtl/flow/erf_flow_intake.v
 rtl/flow/erf_flow_tables.v
 rtl/flow/erf_flow_alloc.v

@@ -1,7 +1,9 @@
 // Soft-buffer allocator of the flow sequencer.
 // Requests wait in arrival order, one entry per context. The request at the head gets all the buffers it asks for at
-// once, and only buffers that are free, quiet and not read by a decode. A release hands back every buffer of a
-// context and withdraws its waiting request, whose entry is then skipped when it reaches the head.
+// once, and only buffers that are free, quiet and not read by a decode. A context that keeps its buffers for the next
+// step asks for them again, and that grant comes once all of them are quiet and free of the decoder, outside the
+// order, since it takes nothing from anyone. A release hands back every buffer of a context and withdraws its waiting
+// request, whose entry is then skipped when it reaches the head.
 module erf_flow_alloc (
     clk,
     rst,
@@ -9,6 +11,7 @@ module erf_flow_alloc (
     req_ctx,
     req_gen,
     req_two,
+    req_keep,
     release_valid,
     release_ctx,
     buf_quiet,
@@ -39,6 +42,7 @@ module erf_flow_alloc (
   input wire [CTX_W-1:0] req_ctx;
   input wire [G-1:0] req_gen;
   input wire req_two;
+  input wire req_keep;
   input wire release_valid;
   input wire [CTX_W-1:0] release_ctx;
   input wire [NB-1:0] buf_quiet;
@@ -54,6 +58,7 @@ module erf_flow_alloc (
   reg [CONTEXTS-1:0] pending_reg;
   reg [CONTEXTS-1:0] two_reg;
   reg [CONTEXTS-1:0] queued_reg;
+  reg [CONTEXTS-1:0] keep_reg;
   reg [G-1:0] gen_reg[0:CONTEXTS-1];
   reg [NB-1:0] owned_reg;
   reg [CTX_W-1:0] owner_reg[0:NB-1];
@@ -66,6 +71,7 @@ module erf_flow_alloc (
   wire order_ready;
   wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
   wire [$clog2(NB+1)-1:0] slot_count;
+  wire [CONTEXTS-1:0] keep_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [NB-1:0] avail;
@@ -102,7 +108,47 @@ module erf_flow_alloc (
   wire grant_fire = order_valid && head_pending && !head_released && enough && slot_ready;
   wire skip_fire = order_valid && !head_pending;
   wire order_pop = grant_fire || skip_fire;
-  wire order_push = req_valid && (!queued_reg[req_ctx] || (order_pop && (head_ctx == req_ctx)));
+  wire new_req = req_valid && !req_keep;
+  wire order_push = new_req && (!queued_reg[req_ctx] || (order_pop && (head_ctx == req_ctx)));
+
+  // kept buffers
+  // A waiting context's own buffers only get quieter, because none of its reads or decodes is outstanding, so the
+  // check is registered to keep the comparators off the grant path.
+  reg [NB-1:0] busy;
+  reg [CONTEXTS-1:0] keep_blocked;
+  reg [CONTEXTS-1:0] keep_ready_reg;
+  integer c;
+
+  always @* begin
+    busy = owned_reg & ~(buf_quiet & ~dec_buf_active);
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      keep_blocked[c] = 1'b0;
+      for (b = 0; b < NB; b = b + 1) begin
+        if (busy[b] && (owner_reg[b] == c[CTX_W-1:0])) begin
+          keep_blocked[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [CTX_W-1:0] keep_ctx;
+  wire keep_any;
+  wire keep_fire = keep_any && !grant_fire && slot_ready;
+
+  erf_rr_arb #(
+      .N(CONTEXTS)
+  ) u_keep_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req        (keep_ready_reg & keep_reg),
+      .accept     (keep_fire),
+      .grant      (keep_grant),
+      .grant_index(keep_ctx),
+      .grant_valid(keep_any)
+  );
+
+  wire [CTX_W-1:0] slot_ctx = grant_fire ? head_ctx : keep_ctx;
+  wire slot_two = grant_fire && head_two;
 
   erf_fifo #(
       .WIDTH(CTX_W),
@@ -125,9 +171,9 @@ module erf_flow_alloc (
   ) u_grants (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(grant_fire),
+      .s_valid(grant_fire || keep_fire),
       .s_ready(slot_ready),
-      .s_data ({head_ctx, gen_reg[head_ctx], head_two, first_buf, second_buf}),
+      .s_data ({slot_ctx, gen_reg[slot_ctx], slot_two, first_buf, second_buf}),
       .m_valid(grant_valid),
       .m_ready(grant_ready),
       .m_data ({grant_ctx, grant_gen, grant_two, grant_buf0, grant_buf1}),
@@ -139,7 +185,13 @@ module erf_flow_alloc (
     if (rst) begin
       pending_reg <= {CONTEXTS{1'b0}};
       queued_reg  <= {CONTEXTS{1'b0}};
+      keep_reg    <= {CONTEXTS{1'b0}};
+      keep_ready_reg <= {CONTEXTS{1'b0}};
     end else begin
+      keep_ready_reg <= keep_reg & ~keep_blocked;
+      if (keep_fire) begin
+        keep_reg[keep_ctx] <= 1'b0;
+      end
       if (order_pop) begin
         queued_reg[head_ctx] <= 1'b0;
       end
@@ -148,12 +200,16 @@ module erf_flow_alloc (
       end
       if (release_valid) begin
         pending_reg[release_ctx] <= 1'b0;
+        keep_reg[release_ctx] <= 1'b0;
       end
       if (order_push) begin
         queued_reg[req_ctx] <= 1'b1;
       end
-      if (req_valid) begin
+      if (new_req) begin
         pending_reg[req_ctx] <= 1'b1;
+      end
+      if (req_valid && req_keep) begin
+        keep_reg[req_ctx] <= 1'b1;
       end
     end
   end

@@ -1,7 +1,8 @@
 // Decision stage of the flow sequencer's step engine.
-// It takes one event with its context record, step word and table values, all registered, and returns the new
-// record and every command the event gives rise to. Ending a job, a rerun and any other early exit all take the same
-// exit: the generation is incremented and the context's buffers are released.
+// It takes one event with its context record, step word, read plan and table values, all registered, and returns the
+// new record and every command the event gives rise to. Every reading step starts from a buffer grant, also when it
+// keeps the buffers it holds, so a buffer is only ever set up once it is quiet. Ending a job and leaving a step early
+// both step the generation, and only a rerun keeps the context's buffers while doing so.
 module erf_flow_decide (
     ev_valid,
     ev_type,
@@ -24,12 +25,18 @@ module erf_flow_decide (
     ev_grant_buf1,
     ev_step_index,
     ev_kill_abort,
+    ev_fit_offset,
+    ev_fit_edge,
     rec,
     step_word,
     step_ok,
     oset,
     retry,
     reads_used,
+    plan_extend,
+    plan_count,
+    plan_full,
+    plan_mask,
     retry_loaded,
     rec_write,
     rec_next,
@@ -49,10 +56,18 @@ module erf_flow_decide (
     group_delta,
     group_fold,
     group_own_page,
+    group_offsets,
+    group_buf,
+    group_wl,
     buf_setup,
+    setup_buf,
     setup_clear,
     setup_total,
+    setup_neighbor,
+    setup_ones,
     decode,
+    decode_buf,
+    decode_nbuf,
     decode_llr_sel,
     decode_reads,
     decode_iter_limit,
@@ -61,7 +76,14 @@ module erf_flow_decide (
     write_gen,
     bias,
     alloc_request,
+    alloc_two,
+    alloc_keep,
     alloc_release,
+    fit_request,
+    fit_offset,
+    fit_step,
+    llr_request,
+    llr_neighbor,
     retry_write,
     retry_index,
     step_push,
@@ -98,12 +120,18 @@ module erf_flow_decide (
   input wire [`ERF_BUF_W-1:0] ev_grant_buf1;
   input wire [`ERF_STEP_W-1:0] ev_step_index;
   input wire ev_kill_abort;
+  input wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
+  input wire ev_fit_edge;
   input wire [REC_W-1:0] rec;
   input wire [63:0] step_word;
   input wire step_ok;
   input wire [`ERF_OFFSETS_W-1:0] oset;
   input wire [`ERF_OFFSETS_W-1:0] retry;
   input wire [`ERF_BUDGET_W-1:0] reads_used;
+  input wire plan_extend;
+  input wire [5:0] plan_count;
+  input wire [5:0] plan_full;
+  input wire [3:0] plan_mask;
   input wire retry_loaded;
   output reg rec_write;
   output reg [REC_W-1:0] rec_next;
@@ -123,10 +151,18 @@ module erf_flow_decide (
   output reg [7:0] group_delta;
   output reg [`ERF_FOLD_W-1:0] group_fold;
   output reg group_own_page;
+  output reg [`ERF_OFFSETS_W-1:0] group_offsets;
+  output reg [`ERF_BUF_W-1:0] group_buf;
+  output reg [`ERF_WL_W-1:0] group_wl;
   output reg buf_setup;
+  output reg [`ERF_BUF_W-1:0] setup_buf;
   output reg setup_clear;
   output reg [2:0] setup_total;
+  output reg setup_neighbor;
+  output reg setup_ones;
   output reg decode;
+  output reg [`ERF_BUF_W-1:0] decode_buf;
+  output reg [`ERF_BUF_W-1:0] decode_nbuf;
   output reg [`ERF_LLR_SEL_W-1:0] decode_llr_sel;
   output reg [2:0] decode_reads;
   output reg [`ERF_ITER_W-1:0] decode_iter_limit;
@@ -135,7 +171,14 @@ module erf_flow_decide (
   output reg [G-1:0] write_gen;
   output reg bias;
   output reg alloc_request;
+  output reg alloc_two;
+  output reg alloc_keep;
   output reg alloc_release;
+  output reg fit_request;
+  output reg [`ERF_OFFSET_W-1:0] fit_offset;
+  output reg [7:0] fit_step;
+  output reg llr_request;
+  output reg llr_neighbor;
   output reg retry_write;
   output wire [`ERF_RETRY_IDX_W-1:0] retry_index;
   output reg step_push;
@@ -144,17 +187,98 @@ module erf_flow_decide (
   output reg [255:0] cpl_record;
   output reg bad_job;
 
-  wire [4:0] fail_target = rec[`ERF_FREC_FAIL_TGT];
+  localparam OW = `ERF_OFFSET_W;
+
+  // Tasks read the record only through rec_next, which the decision block writes, so simulation and the netlist
+  // see the same inputs.
+  wire [`ERF_OP_W-1:0] opcode = rec[`ERF_FREC_OPCODE];
+  wire [3:0] sweep_left = rec[`ERF_FREC_SWEEP_LEFT];
+  wire [5:0] full_count = rec[`ERF_FREC_FULL];
   wire [`ERF_BUDGET_W-1:0] rec_budget = rec[`ERF_FREC_BUDGET];
-  wire one_more_fits = ({1'b0, reads_used} + 7'd1) <= {1'b0, rec_budget};
   wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
-  wire [7:0] steps = rec[`ERF_FREC_STEPS];
   wire [7:0] decodes = rec[`ERF_FREC_DECODES];
+  wire [4:0] arrivals_next = rec[`ERF_FREC_ARRIVALS] + 5'd1;
+  wire last_arrival = (arrivals_next == rec[`ERF_FREC_EXPECTED]);
 
   assign gen_next = ev_gen + {{(G - 1) {1'b0}}, act_gen_inc};
   assign retry_index = {
     rec[`ERF_FREC_CHAN], rec[`ERF_FREC_DIE], rec[`ERF_FREC_PLANE], rec[`ERF_FREC_PTYPE]
   };
+
+  // budget left for a number of reads
+  function fits;
+    input [`ERF_BUDGET_W-1:0] used;
+    input [5:0] count;
+    input [`ERF_BUDGET_W-1:0] budget;
+    begin
+      fits = ({1'b0, used} + {1'b0, count}) <= {1'b0, budget};
+    end
+  endfunction
+
+  // one threshold's offset
+  function [OW-1:0] offset_of;
+    input [`ERF_OFFSETS_W-1:0] offsets;
+    input [1:0] threshold;
+    begin
+      case (threshold)
+        2'd0: offset_of = offsets[0*OW+:OW];
+        2'd1: offset_of = offsets[1*OW+:OW];
+        2'd2: offset_of = offsets[2*OW+:OW];
+        default: offset_of = offsets[3*OW+:OW];
+      endcase
+    end
+  endfunction
+
+  // lowest threshold still to sweep
+  // only thresholds 0 to 2 are ever swept
+  function [1:0] first_threshold;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [3:0] left;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      if (left[0]) begin
+        first_threshold = 2'd0;
+      end else if (left[1]) begin
+        first_threshold = 2'd1;
+      end else begin
+        first_threshold = 2'd2;
+      end
+    end
+  endfunction
+
+  // read level of a page type's threshold
+  function [2:0] level_of;
+    input [`ERF_PTYPE_W-1:0] ptype;
+    input [1:0] threshold;
+    begin
+      case (ptype)
+        2'd0: level_of = (threshold == 2'd0) ? 3'd1 : 3'd5;
+        2'd1: level_of = (threshold == 2'd0) ? 3'd2 : ((threshold == 2'd1) ? 3'd4 : 3'd6);
+        default: level_of = (threshold == 2'd0) ? 3'd3 : 3'd7;
+      endcase
+    end
+  endfunction
+
+  // step after a given one
+  function [4:0] step_after;
+    input [`ERF_STEP_W-1:0] step;
+    begin
+      step_after = {1'b0, step} + 5'd1;
+    end
+  endfunction
+
+  // static table of a read count
+  function [`ERF_LLR_SEL_W-1:0] table_of;
+    input [2:0] reads;
+    begin
+      case (reads)
+        3'd3: table_of = `ERF_LLR_SOFT3;
+        3'd5: table_of = `ERF_LLR_SOFT5;
+        3'd7: table_of = `ERF_LLR_SOFT7;
+        default: table_of = `ERF_LLR_HARD;
+      endcase
+    end
+  endfunction
 
   // job end, the common exit
   task end_job;
@@ -174,13 +298,25 @@ module erf_flow_decide (
     end
   endtask
 
+  // buffers and what they hold go back to the allocator
+  task drop_buffers;
+    begin
+      if (rec_next[`ERF_FREC_BUF_VALID] || rec_next[`ERF_FREC_NBUF_VALID]) begin
+        alloc_release = 1'b1;
+      end
+      rec_next[`ERF_FREC_BUF_VALID] = 1'b0;
+      rec_next[`ERF_FREC_NBUF_VALID] = 1'b0;
+      rec_next[`ERF_FREC_HELD_READS] = 3'd0;
+      rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+      rec_next[`ERF_FREC_CAL_VALID] = 1'b0;
+    end
+  endtask
+
   // early exit from a step that the job survives
   task leave_step;
     begin
-      rec_next[`ERF_FREC_BUF_VALID] = 1'b0;
-      rec_next[`ERF_FREC_NBUF_VALID] = 1'b0;
+      drop_buffers;
       act_gen_inc = 1'b1;
-      alloc_release = 1'b1;
     end
   endtask
 
@@ -214,42 +350,275 @@ module erf_flow_decide (
     end
   endtask
 
-  // buffer request for the step's reads
-  task ask_buffer;
+  // Held buffers are asked for again, so the grant waits until they are quiet and free of the decoder.
+  task ask_buffers;
+    input two;
+    input keep;
     begin
-      if (rec_next[`ERF_FREC_BUF_VALID]) begin
-        alloc_release = 1'b1;
+      if (!keep) begin
+        drop_buffers;
       end
-      rec_next[`ERF_FREC_BUF_VALID] = 1'b0;
-      rec_next[`ERF_FREC_NBUF_VALID] = 1'b0;
       alloc_request = 1'b1;
+      alloc_two = two;
+      alloc_keep = keep;
       rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_WAIT_BUF;
+    end
+  endtask
+
+  task count_start;
+    begin
+      rec_next[`ERF_FREC_STEPS] = (rec_next[`ERF_FREC_STEPS] == 8'hFF) ? rec_next[`ERF_FREC_STEPS] :
+          rec_next[`ERF_FREC_STEPS] + 8'd1;
+      rec_next[`ERF_FREC_LAST_STEP] = rec_next[`ERF_FREC_STEP];
+    end
+  endtask
+
+  // 16 level senses of the lowest threshold left
+  task sweep_group;
+    reg [1:0] threshold;
+    begin
+      threshold = first_threshold(rec_next[`ERF_FREC_SWEEP_LEFT]);
+      read_group = 1'b1;
+      group_kind = `ERF_KIND_LEVEL;
+      group_level = level_of(rec_next[`ERF_FREC_PTYPE], threshold);
+      group_series = 2'd2;
+      group_count = 5'd16;
+      group_delta = rec_next[`ERF_FREC_SWEEP_STEP];
+      group_offsets = {{(`ERF_OFFSETS_W - OW) {1'b0}}, offset_of(rec_next[`ERF_FREC_OFFSETS], threshold)};
+      group_fold = `ERF_FOLD_SWEEP;
+      group_own_page = 1'b0;
+      rec_next[`ERF_FREC_ARRIVALS] = 5'd0;
+      rec_next[`ERF_FREC_EXPECTED] = 5'd16;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_READING;
+    end
+  endtask
+
+  task start_decode;
+    input [`ERF_LLR_SEL_W-1:0] select;
+    input neighbor;
+    begin
+      decode = 1'b1;
+      decode_llr_sel = select;
+      decode_buf = rec_next[`ERF_FREC_BUF];
+      decode_nbuf = (neighbor && rec_next[`ERF_FREC_NBUF_VALID]) ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
+      decode_reads = rec_next[`ERF_FREC_HELD_READS];
+      rec_next[`ERF_FREC_DECODED] = 1'b1;
+      rec_next[`ERF_FREC_TALLY_NEIGHBOR] = neighbor;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
     end
   endtask
 
   task start_step;
     input [`ERF_STEP_W-1:0] index;
-    input fits;
+    input fits_step;
     input [63:0] word;
     input word_ok;
     input [`ERF_OFFSETS_W-1:0] set_offsets;
+    input extend;
+    input [4:0] count;
+    input [5:0] full;
+    input [3:0] sweep_mask;
     begin
       rec_next[`ERF_FREC_STEP] = index;
       rec_next[`ERF_FREC_STEP_WORD] = word;
       rec_next[`ERF_FREC_RERUN] = 1'b0;
+      rec_next[`ERF_FREC_FIRST] = 3'd0;
+      rec_next[`ERF_FREC_CLEAR] = 1'b1;
+      rec_next[`ERF_FREC_EXPECTED] = count;
+      rec_next[`ERF_FREC_FULL] = full;
+      rec_next[`ERF_FREC_ARRIVALS] = 5'd0;
       if (!word_ok) begin
         bad_job = 1'b1;
         end_job(`ERF_OUT_BAD_JOB, `ERF_RSN_BAD_STEP);
       end else if (word[`ERF_STEP_OPCODE] == `ERF_OP_END) begin
         end_job(`ERF_OUT_UNCORR, `ERF_RSN_EXHAUSTED);
-      end else if (!fits) begin
+      end else if (word[`ERF_STEP_OPCODE] == `ERF_OP_LLR_CAL) begin
+        // without a decoded buffer the step is not started and leaves no trace
+        if (rec_next[`ERF_FREC_BUF_VALID] && rec_next[`ERF_FREC_TALLY_VALID]) begin
+          count_start;
+          llr_request = 1'b1;
+          rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_CALIBRATING;
+        end else begin
+          take_target(word[`ERF_STEP_FAIL_TGT]);
+        end
+      end else if (!fits_step) begin
         trace(`ERF_TRC_BUDGET);
         end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
       end else begin
-        if (!word[`ERF_STEP_ADAPTIVE]) begin
-          rec_next[`ERF_FREC_OFFSETS] = set_offsets;
+        rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+        case (word[`ERF_STEP_OPCODE])
+          `ERF_OP_HARD: begin
+            if (!word[`ERF_STEP_ADAPTIVE]) begin
+              rec_next[`ERF_FREC_OFFSETS] = set_offsets;
+            end
+            rec_next[`ERF_FREC_CENTER] = rec_next[`ERF_FREC_OFFSETS];
+            rec_next[`ERF_FREC_HELD_DELTA] = 8'd0;
+            rec_next[`ERF_FREC_HELD_READS] = 3'd0;
+            ask_buffers(1'b0, rec_next[`ERF_FREC_BUF_VALID]);
+          end
+          `ERF_OP_SOFT: begin
+            if (extend) begin
+              rec_next[`ERF_FREC_FIRST] = rec_next[`ERF_FREC_HELD_READS];
+              rec_next[`ERF_FREC_CLEAR] = 1'b0;
+            end else begin
+              rec_next[`ERF_FREC_CENTER] = rec_next[`ERF_FREC_OFFSETS];
+            end
+            rec_next[`ERF_FREC_HELD_DELTA] = word[`ERF_STEP_DELTA];
+            rec_next[`ERF_FREC_HELD_READS] = 3'd0;
+            ask_buffers(1'b0, rec_next[`ERF_FREC_BUF_VALID]);
+          end
+          `ERF_OP_SWEEP: begin
+            rec_next[`ERF_FREC_SWEEP_MASK] = sweep_mask;
+            rec_next[`ERF_FREC_SWEEP_LEFT] = sweep_mask;
+            rec_next[`ERF_FREC_SWEEP_NEW] = rec_next[`ERF_FREC_OFFSETS];
+            rec_next[`ERF_FREC_SWEEP_EDGE] = 1'b0;
+            rec_next[`ERF_FREC_EXPECTED] = 5'd16;
+            drop_buffers;
+            ask_buffers(1'b0, 1'b1);
+          end
+          default: begin
+            ask_buffers(1'b1, 1'b0);
+          end
+        endcase
+      end
+    end
+  endtask
+
+  // reads of the step, once its buffers are granted
+  task post_reads;
+    begin
+      count_start;
+      rec_next[`ERF_FREC_ARRIVALS] = 5'd0;
+      case (rec_next[`ERF_FREC_OPCODE])
+        `ERF_OP_HARD, `ERF_OP_SOFT: begin
+          buf_setup = 1'b1;
+          setup_buf = rec_next[`ERF_FREC_BUF];
+          setup_clear = rec_next[`ERF_FREC_CLEAR];
+          setup_total = (rec_next[`ERF_FREC_OPCODE] == `ERF_OP_SOFT) ? rec_next[`ERF_FREC_READS] : 3'd1;
+          read_group = 1'b1;
+          group_series = (rec_next[`ERF_FREC_OPCODE] == `ERF_OP_SOFT) ? 2'd1 : 2'd0;
+          group_first = {2'd0, rec_next[`ERF_FREC_FIRST]};
+          group_count = rec_next[`ERF_FREC_EXPECTED];
+          group_delta = rec_next[`ERF_FREC_DELTA];
+          group_offsets = rec_next[`ERF_FREC_CENTER];
+          group_buf = rec_next[`ERF_FREC_BUF];
+          rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_READING;
         end
-        ask_buffer;
+        `ERF_OP_NEIGHBOR: begin
+          buf_setup = 1'b1;
+          setup_buf = rec_next[`ERF_FREC_NBUF];
+          setup_neighbor = 1'b1;
+          setup_ones = (rec_next[`ERF_FREC_EXPECTED] == 5'd0);
+          if (rec_next[`ERF_FREC_EXPECTED] == 5'd0) begin
+            trace(`ERF_TRC_READ_OK);
+            take_target(step_after(rec_next[`ERF_FREC_STEP]));
+          end else begin
+            read_group = 1'b1;
+            group_kind = `ERF_KIND_LEVEL;
+            group_level = 3'd4;
+            group_offsets = {`ERF_OFFSETS_W{1'b0}};
+            group_buf = rec_next[`ERF_FREC_NBUF];
+            group_wl = rec_next[`ERF_FREC_WL] + 1'b1;
+            group_fold = `ERF_FOLD_NEIGHBOR;
+            group_own_page = 1'b0;
+            rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_READING;
+          end
+        end
+        default: begin
+          if (rec_next[`ERF_FREC_SWEEP_LEFT] == 4'd0) begin
+            trace(`ERF_TRC_SWEEP_OK);
+            take_target(step_after(rec_next[`ERF_FREC_STEP]));
+          end else begin
+            sweep_group;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // decode of a soft or hard step once its reads are in
+  task decode_step;
+    reg [`ERF_LLR_SEL_W-1:0] select;
+    begin
+      if (rec_next[`ERF_FREC_OPCODE] == `ERF_OP_SOFT) begin
+        rec_next[`ERF_FREC_HELD_READS] = rec_next[`ERF_FREC_READS];
+        select = rec_next[`ERF_FREC_LLR_SEL];
+        if ((select == `ERF_LLR_CAL) && !rec_next[`ERF_FREC_CAL_VALID]) begin
+          select = rec_next[`ERF_FREC_NEIGHBOR] ? `ERF_LLR_NEIGHBOR : table_of(rec_next[`ERF_FREC_READS]);
+        end
+        start_decode(select, rec_next[`ERF_FREC_NEIGHBOR]);
+      end else begin
+        rec_next[`ERF_FREC_HELD_READS] = 3'd1;
+        start_decode(`ERF_LLR_HARD, 1'b0);
+      end
+    end
+  endtask
+
+  // the new offset of one swept threshold
+  task sweep_fitted;
+    input [OW-1:0] offset;
+    input valley_edge;
+    reg [1:0] threshold;
+    reg [3:0] left;
+    reg [`ERF_OFFSETS_W-1:0] fitted;
+    reg edge_seen;
+    begin
+      threshold = first_threshold(rec_next[`ERF_FREC_SWEEP_LEFT]);
+      left = rec_next[`ERF_FREC_SWEEP_LEFT] & ~(4'b0001 << threshold);
+      fitted = rec_next[`ERF_FREC_SWEEP_NEW];
+      case (threshold)
+        2'd0: fitted[0*OW+:OW] = offset;
+        2'd1: fitted[1*OW+:OW] = offset;
+        default: fitted[2*OW+:OW] = offset;
+      endcase
+      edge_seen = rec_next[`ERF_FREC_SWEEP_EDGE] || valley_edge;
+      rec_next[`ERF_FREC_SWEEP_LEFT] = left;
+      rec_next[`ERF_FREC_SWEEP_NEW] = fitted;
+      rec_next[`ERF_FREC_SWEEP_EDGE] = edge_seen;
+      if (left != 4'd0) begin
+        sweep_group;
+      end else begin
+        rec_next[`ERF_FREC_OFFSETS] = fitted;
+        trace(edge_seen ? `ERF_TRC_SWEEP_EDGE : `ERF_TRC_SWEEP_OK);
+        take_target(edge_seen ? rec_next[`ERF_FREC_FAIL_TGT] : step_after(rec_next[`ERF_FREC_STEP]));
+      end
+    end
+  endtask
+
+  // A short or long packet reruns the whole step once, in the buffers the step holds.
+  task packet_error;
+    input [`ERF_BUDGET_W-1:0] used;
+    reg [5:0] full;
+    begin
+      full = rec_next[`ERF_FREC_FULL];
+      if (rec_next[`ERF_FREC_RERUN]) begin
+        // A hard or soft step keeps its buffers, their calibrated table and the neighbor read, but not the reads.
+        trace(`ERF_TRC_PACKET_FAIL);
+        if (rec_next[`ERF_FREC_OPCODE] == `ERF_OP_NEIGHBOR) begin
+          leave_step;
+        end else begin
+          rec_next[`ERF_FREC_HELD_READS] = 3'd0;
+          rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+          act_gen_inc = 1'b1;
+        end
+        take_target(rec_next[`ERF_FREC_FAIL_TGT]);
+      end else begin
+        trace(`ERF_TRC_PACKET_RERUN);
+        if (fits(used, full, rec_next[`ERF_FREC_BUDGET])) begin
+          rec_next[`ERF_FREC_RERUN] = 1'b1;
+          rec_next[`ERF_FREC_FIRST] = 3'd0;
+          rec_next[`ERF_FREC_CLEAR] = 1'b1;
+          rec_next[`ERF_FREC_EXPECTED] = (rec_next[`ERF_FREC_OPCODE] == `ERF_OP_SWEEP) ? 5'd16 : full[4:0];
+          rec_next[`ERF_FREC_HELD_READS] = 3'd0;
+          rec_next[`ERF_FREC_SWEEP_LEFT] = rec_next[`ERF_FREC_SWEEP_MASK];
+          rec_next[`ERF_FREC_SWEEP_NEW] = rec_next[`ERF_FREC_OFFSETS];
+          rec_next[`ERF_FREC_SWEEP_EDGE] = 1'b0;
+          act_gen_inc = 1'b1;
+          ask_buffers(1'b0, 1'b1);
+        end else begin
+          trace(`ERF_TRC_BUDGET);
+          end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+        end
       end
     end
   endtask
@@ -271,10 +640,18 @@ module erf_flow_decide (
     group_delta = 8'd0;
     group_fold = `ERF_FOLD_BINS;
     group_own_page = 1'b1;
+    group_offsets = rec[`ERF_FREC_OFFSETS];
+    group_buf = rec[`ERF_FREC_BUF];
+    group_wl = rec[`ERF_FREC_WL];
     buf_setup = 1'b0;
+    setup_buf = rec[`ERF_FREC_BUF];
     setup_clear = 1'b1;
     setup_total = 3'd1;
+    setup_neighbor = 1'b0;
+    setup_ones = 1'b0;
     decode = 1'b0;
+    decode_buf = rec[`ERF_FREC_BUF];
+    decode_nbuf = rec[`ERF_FREC_BUF];
     decode_llr_sel = `ERF_LLR_HARD;
     decode_reads = 3'd1;
     decode_iter_limit = rec[`ERF_FREC_ITER];
@@ -283,7 +660,14 @@ module erf_flow_decide (
     write_gen = ev_gen;
     bias = 1'b0;
     alloc_request = 1'b0;
+    alloc_two = 1'b0;
+    alloc_keep = 1'b0;
     alloc_release = 1'b0;
+    fit_request = 1'b0;
+    fit_offset = offset_of(rec[`ERF_FREC_OFFSETS], first_threshold(sweep_left));
+    fit_step = rec[`ERF_FREC_SWEEP_STEP];
+    llr_request = 1'b0;
+    llr_neighbor = rec[`ERF_FREC_TALLY_NEIGHBOR];
     retry_write = 1'b0;
     step_push = 1'b0;
     step_target = {`ERF_STEP_W{1'b0}};
@@ -314,29 +698,34 @@ module erf_flow_decide (
           job_start = 1'b1;
           rec_next[`ERF_FREC_STARTED] = 1'b1;
           rec_next[`ERF_FREC_OFFSETS] = retry_loaded ? retry : {`ERF_OFFSETS_W{1'b0}};
-          start_step({`ERF_STEP_W{1'b0}}, 1'b1, step_word, step_ok, oset);
+          start_step({`ERF_STEP_W{1'b0}}, fits({`ERF_BUDGET_W{1'b0}}, plan_count, ev_job[`ERF_FJOB_BUDGET]),
+                     step_word, step_ok, oset, plan_extend, plan_count[4:0], plan_full, plan_mask);
         end
       end
 
       `ERF_EV_STEP: begin
         if (phase == `ERF_PHASE_STEP_WAIT) begin
-          start_step(ev_step_index, one_more_fits, step_word, step_ok, oset);
+          start_step(ev_step_index, fits(reads_used, plan_count, rec_budget), step_word, step_ok, oset, plan_extend,
+                     plan_count[4:0], plan_full, plan_mask);
         end
       end
 
       `ERF_EV_GRANT: begin
         if (phase == `ERF_PHASE_WAIT_BUF) begin
-          rec_next[`ERF_FREC_BUF_VALID] = 1'b1;
-          rec_next[`ERF_FREC_BUF] = ev_grant_buf0;
-          rec_next[`ERF_FREC_NBUF_VALID] = ev_grant_two;
-          rec_next[`ERF_FREC_NBUF] = ev_grant_buf1;
-          rec_next[`ERF_FREC_ARRIVALS] = 5'd0;
-          rec_next[`ERF_FREC_EXPECTED] = 5'd1;
-          rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_READING;
-          rec_next[`ERF_FREC_STEPS] = (steps == 8'hFF) ? steps : steps + 8'd1;
-          rec_next[`ERF_FREC_LAST_STEP] = rec[`ERF_FREC_STEP];
-          buf_setup = 1'b1;
-          read_group = 1'b1;
+          if (!rec[`ERF_FREC_BUF_VALID] && (opcode != `ERF_OP_SWEEP)) begin
+            rec_next[`ERF_FREC_BUF_VALID] = 1'b1;
+            rec_next[`ERF_FREC_BUF] = ev_grant_buf0;
+            rec_next[`ERF_FREC_NBUF_VALID] = ev_grant_two;
+            rec_next[`ERF_FREC_NBUF] = ev_grant_buf1;
+          end
+          // A rerun is checked again here, because reads of its first try may have issued after the check.
+          if (!fits(reads_used, (opcode == `ERF_OP_SWEEP) ? full_count : {1'b0, rec[`ERF_FREC_EXPECTED]},
+                    rec_budget)) begin
+            trace(`ERF_TRC_BUDGET);
+            end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+          end else begin
+            post_reads;
+          end
         end
       end
 
@@ -344,30 +733,25 @@ module erf_flow_decide (
         if (phase == `ERF_PHASE_READING) begin
           case (ev_rd_status)
             `ERF_RDONE_OK: begin
-              rec_next[`ERF_FREC_ARRIVALS] = rec[`ERF_FREC_ARRIVALS] + 5'd1;
-              if (rec[`ERF_FREC_ARRIVALS] + 5'd1 == rec[`ERF_FREC_EXPECTED]) begin
-                decode = 1'b1;
-                rec_next[`ERF_FREC_DECODED] = 1'b1;
-                rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
+              rec_next[`ERF_FREC_ARRIVALS] = arrivals_next;
+              if (last_arrival) begin
+                case (opcode)
+                  `ERF_OP_SWEEP: begin
+                    fit_request = 1'b1;
+                    rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_FITTING;
+                  end
+                  `ERF_OP_NEIGHBOR: begin
+                    trace(`ERF_TRC_READ_OK);
+                    take_target(step_after(rec[`ERF_FREC_STEP]));
+                  end
+                  default: begin
+                    decode_step;
+                  end
+                endcase
               end
             end
             `ERF_RDONE_SHORT, `ERF_RDONE_LONG: begin
-              if (!rec[`ERF_FREC_RERUN]) begin
-                if (one_more_fits) begin
-                  trace(`ERF_TRC_PACKET_RERUN);
-                  rec_next[`ERF_FREC_RERUN] = 1'b1;
-                  leave_step;
-                  ask_buffer;
-                end else begin
-                  trace(`ERF_TRC_PACKET_RERUN);
-                  trace(`ERF_TRC_BUDGET);
-                  end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
-                end
-              end else begin
-                trace(`ERF_TRC_PACKET_FAIL);
-                leave_step;
-                take_target(fail_target);
-              end
+              packet_error(reads_used);
             end
             `ERF_RDONE_ERASED: begin
               trace(`ERF_TRC_ERASED);
@@ -379,7 +763,13 @@ module erf_flow_decide (
             end
             default: begin
               trace(`ERF_TRC_FAIL_STATUS);
-              escalate;
+              // a neighbor read is not a read of the job's page, so its failure takes the failure target
+              if (opcode == `ERF_OP_NEIGHBOR) begin
+                leave_step;
+                take_target(rec[`ERF_FREC_FAIL_TGT]);
+              end else begin
+                escalate;
+              end
             end
           endcase
         end
@@ -390,6 +780,20 @@ module erf_flow_decide (
         end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
       end
 
+      `ERF_EV_FIT: begin
+        if (phase == `ERF_PHASE_FITTING) begin
+          sweep_fitted(ev_fit_offset, ev_fit_edge);
+        end
+      end
+
+      `ERF_EV_LLR: begin
+        if (phase == `ERF_PHASE_CALIBRATING) begin
+          trace(`ERF_TRC_CAL_OK);
+          rec_next[`ERF_FREC_CAL_VALID] = 1'b1;
+          start_decode(`ERF_LLR_CAL, rec[`ERF_FREC_TALLY_NEIGHBOR]);
+        end
+      end
+
       `ERF_EV_DECODE: begin
         if (ev_ghost) begin
           write = 1'b1;
@@ -398,6 +802,7 @@ module erf_flow_decide (
           rec_next[`ERF_FREC_CNT01]   = ev_dd_cnt01;
           rec_next[`ERF_FREC_CNT10]   = ev_dd_cnt10;
           rec_next[`ERF_FREC_DECODES] = (decodes == 8'hFF) ? decodes : decodes + 8'd1;
+          rec_next[`ERF_FREC_TALLY_VALID] = 1'b1;
           if (!rec[`ERF_FREC_WEIGHT_VALID]) begin
             rec_next[`ERF_FREC_WEIGHT_VALID] = 1'b1;
             rec_next[`ERF_FREC_WEIGHT] = ev_dd_weight;
@@ -422,7 +827,7 @@ module erf_flow_decide (
       `ERF_EV_BIAS: begin
         if (phase == `ERF_PHASE_BIASING) begin
           rec_next[`ERF_FREC_OFFSETS] = ev_bias_offsets;
-          take_target(fail_target);
+          take_target(rec[`ERF_FREC_FAIL_TGT]);
         end
       end
 
@@ -438,7 +843,8 @@ module erf_flow_decide (
       end
 
       `ERF_EV_KILL: begin
-        if ((phase == `ERF_PHASE_WAIT_BUF) || (phase == `ERF_PHASE_READING) || (phase == `ERF_PHASE_DECODING)) begin
+        if ((phase == `ERF_PHASE_WAIT_BUF) || (phase == `ERF_PHASE_READING) || (phase == `ERF_PHASE_DECODING) ||
+            (phase == `ERF_PHASE_FITTING) || (phase == `ERF_PHASE_CALIBRATING)) begin
           trace(`ERF_TRC_ABANDONED);
         end
         end_job(ev_kill_abort ? `ERF_OUT_ABORTED : `ERF_OUT_TIMEOUT, `ERF_RSN_NONE);

@@ -1,8 +1,8 @@
 // Step engine of the flow sequencer.
-// One event enters per cycle and passes four stages: table reads, table values, decision and actions. The context
-// record is read in the first stage and written back in the last, and the context stays locked in between, so two
-// events of one context are never in flight while events of different contexts overlap. Decode, write and
-// completion commands leave through queues that hold one entry per context.
+// One event enters per cycle and passes four stages: table reads, table values and the step's read plan, decision and
+// actions. The context record is read in the first stage and written back in the last, and the context stays locked in
+// between, so two events of one context are never in flight while events of different contexts overlap. Decode, write
+// and completion commands leave through queues that hold one entry per context.
 module erf_flow_engine (
     clk,
     rst,
@@ -30,6 +30,8 @@ module erf_flow_engine (
     ev_step_prog,
     ev_step_index,
     ev_kill_abort,
+    ev_fit_offset,
+    ev_fit_edge,
     prog_rd_en,
     prog_rd_addr,
     prog_rd_data,
@@ -58,6 +60,7 @@ module erf_flow_engine (
     alloc_req_ctx,
     alloc_req_gen,
     alloc_req_two,
+    alloc_req_keep,
     alloc_release_valid,
     alloc_release_ctx,
     cpl_room,
@@ -88,6 +91,8 @@ module erf_flow_engine (
     buf_setup_buf,
     buf_setup_clear,
     buf_setup_total,
+    buf_setup_neighbor,
+    buf_setup_ones,
     dc_valid,
     dc_ready,
     dc_ctx,
@@ -117,6 +122,16 @@ module erf_flow_engine (
     bias_req_offsets,
     bias_req_cnt01,
     bias_req_cnt10,
+    fit_req_valid,
+    fit_req_ctx,
+    fit_req_gen,
+    fit_req_offset,
+    fit_req_step,
+    llr_req_valid,
+    llr_req_ctx,
+    llr_req_gen,
+    llr_req_buf,
+    llr_req_neighbor,
     cq_valid,
     cq_ready,
     cq_record,
@@ -138,10 +153,10 @@ module erf_flow_engine (
   localparam WR_W = CTX_W + G + 1 + `ERF_ADDR_W;
   localparam WR_DEPTH = CONTEXTS + 2;
   localparam CQ_W = 256 + 32;
-  localparam CQ_DEPTH = 2;
-  localparam [2:0] CQ_ROOM = CQ_DEPTH;
+  localparam CQ_DEPTH = 4;
+  localparam [3:0] CQ_SPARE = CQ_DEPTH - 1;
   localparam PAY_W = `ERF_FJOB_W + `ERF_RDONE_W + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1 +
-      `ERF_OFFSETS_W + 1 + 1 + 2 * `ERF_BUF_W + `ERF_STEP_W + 1;
+      `ERF_OFFSETS_W + 1 + 1 + 2 * `ERF_BUF_W + `ERF_STEP_W + 1 + `ERF_OFFSET_W + 1;
 
   input wire clk;
   input wire rst;
@@ -169,6 +184,8 @@ module erf_flow_engine (
   input wire [`ERF_PROG_W-1:0] ev_step_prog;
   input wire [`ERF_STEP_W-1:0] ev_step_index;
   input wire ev_kill_abort;
+  input wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
+  input wire ev_fit_edge;
   output wire prog_rd_en;
   output wire [PROG_ADDR_W-1:0] prog_rd_addr;
   input wire [63:0] prog_rd_data;
@@ -197,6 +214,7 @@ module erf_flow_engine (
   output wire [CTX_W-1:0] alloc_req_ctx;
   output wire [G-1:0] alloc_req_gen;
   output wire alloc_req_two;
+  output wire alloc_req_keep;
   output wire alloc_release_valid;
   output wire [CTX_W-1:0] alloc_release_ctx;
   output wire cpl_room;
@@ -227,6 +245,8 @@ module erf_flow_engine (
   output wire [`ERF_BUF_W-1:0] buf_setup_buf;
   output wire buf_setup_clear;
   output wire [2:0] buf_setup_total;
+  output wire buf_setup_neighbor;
+  output wire buf_setup_ones;
   output wire dc_valid;
   input wire dc_ready;
   output wire [CTX_W-1:0] dc_ctx;
@@ -256,6 +276,16 @@ module erf_flow_engine (
   output wire [`ERF_OFFSETS_W-1:0] bias_req_offsets;
   output wire [`ERF_COUNT_W-1:0] bias_req_cnt01;
   output wire [`ERF_COUNT_W-1:0] bias_req_cnt10;
+  output wire fit_req_valid;
+  output wire [CTX_W-1:0] fit_req_ctx;
+  output wire [G-1:0] fit_req_gen;
+  output wire [`ERF_OFFSET_W-1:0] fit_req_offset;
+  output wire [7:0] fit_req_step;
+  output wire llr_req_valid;
+  output wire [CTX_W-1:0] llr_req_ctx;
+  output wire [G-1:0] llr_req_gen;
+  output wire [`ERF_BUF_W-1:0] llr_req_buf;
+  output wire llr_req_neighbor;
   output wire cq_valid;
   input wire cq_ready;
   output wire [255:0] cq_record;
@@ -282,7 +312,9 @@ module erf_flow_engine (
     ev_grant_buf0,
     ev_grant_buf1,
     ev_step_index,
-    ev_kill_abort
+    ev_kill_abort,
+    ev_fit_offset,
+    ev_fit_edge
   };
 
   assign prog_rd_en = !rst && ev_valid && (ev_job_good || ev_step);
@@ -313,6 +345,7 @@ module erf_flow_engine (
 
   reg p2_valid;
   reg [`ERF_PTYPE_W-1:0] p2_job_ptype;
+  reg [`ERF_WL_W-1:0] p2_job_wl;
   reg [`ERF_EV_W-1:0] p2_type;
   reg [CTX_W-1:0] p2_ctx;
   reg [G-1:0] p2_gen;
@@ -331,6 +364,7 @@ module erf_flow_engine (
     p2_ghost <= ev_ghost;
     p2_payload <= ev_payload;
     p2_job_ptype <= ev_job[`ERF_FJOB_PTYPE];
+    p2_job_wl <= ev_job[`ERF_FJOB_WL];
   end
 
   // stage 2, table values
@@ -346,6 +380,27 @@ module erf_flow_engine (
       .step_word(prog_rd_data),
       .low_ok   (step_low_ok),
       .high_ok  (step_high_ok)
+  );
+
+  // read plan of a starting step; a new job holds no buffer
+  wire p2_job = (p2_type == `ERF_EV_JOB);
+  wire plan_extend;
+  wire [5:0] plan_count;
+  wire [5:0] plan_full;
+  wire [3:0] plan_mask;
+
+  erf_flow_step_plan u_step_plan (
+      .step_word (prog_rd_data),
+      .held_reads(p2_job ? 3'd0 : rec_rd_data[`ERF_FREC_HELD_READS]),
+      .held_delta(rec_rd_data[`ERF_FREC_HELD_DELTA]),
+      .center    (rec_rd_data[`ERF_FREC_CENTER]),
+      .offsets   (rec_rd_data[`ERF_FREC_OFFSETS]),
+      .ptype     (p2_ptype),
+      .wl        (p2_job ? p2_job_wl : rec_rd_data[`ERF_FREC_WL]),
+      .extend    (plan_extend),
+      .count     (plan_count),
+      .full      (plan_full),
+      .sweep_mask(plan_mask)
   );
 
   wire [`ERF_BUDGET_W-1:0] used_of[0:CONTEXTS-1];
@@ -369,6 +424,10 @@ module erf_flow_engine (
   reg [`ERF_OFFSETS_W-1:0] p3_oset;
   reg [`ERF_OFFSETS_W-1:0] p3_retry;
   reg [`ERF_BUDGET_W-1:0] p3_used;
+  reg p3_plan_extend;
+  reg [5:0] p3_plan_count;
+  reg [5:0] p3_plan_full;
+  reg [3:0] p3_plan_mask;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -387,6 +446,10 @@ module erf_flow_engine (
     p3_oset <= oset_data;
     p3_retry <= retry_rd_data;
     p3_used <= used_of[p2_ctx];
+    p3_plan_extend <= plan_extend;
+    p3_plan_count <= plan_count;
+    p3_plan_full <= plan_full;
+    p3_plan_mask <= plan_mask;
   end
 
   // stage 3, decision
@@ -407,10 +470,12 @@ module erf_flow_engine (
   wire [`ERF_BUF_W-1:0] d_grant_buf1;
   wire [`ERF_STEP_W-1:0] d_step_index;
   wire d_kill_abort;
+  wire [`ERF_OFFSET_W-1:0] d_fit_offset;
+  wire d_fit_edge;
 
   assign {d_job, d_rd_status, d_dd_converged, d_dd_crc_ok, d_dd_early, d_dd_iters, d_dd_weight, d_dd_cnt01,
           d_dd_cnt10, d_dd_slot, d_bias_offsets, d_wr_ok, d_grant_two, d_grant_buf0, d_grant_buf1, d_step_index,
-          d_kill_abort} = p3_payload;
+          d_kill_abort, d_fit_offset, d_fit_edge} = p3_payload;
 
   wire d_rec_write;
   wire [REC_W-1:0] d_rec_next;
@@ -430,10 +495,18 @@ module erf_flow_engine (
   wire [7:0] d_group_delta;
   wire [`ERF_FOLD_W-1:0] d_group_fold;
   wire d_group_own_page;
+  wire [`ERF_OFFSETS_W-1:0] d_group_offsets;
+  wire [`ERF_BUF_W-1:0] d_group_buf;
+  wire [`ERF_WL_W-1:0] d_group_wl;
   wire d_buf_setup;
+  wire [`ERF_BUF_W-1:0] d_setup_buf;
   wire d_setup_clear;
   wire [2:0] d_setup_total;
+  wire d_setup_neighbor;
+  wire d_setup_ones;
   wire d_decode;
+  wire [`ERF_BUF_W-1:0] d_decode_buf;
+  wire [`ERF_BUF_W-1:0] d_decode_nbuf;
   wire [`ERF_LLR_SEL_W-1:0] d_decode_llr_sel;
   wire [2:0] d_decode_reads;
   wire [`ERF_ITER_W-1:0] d_decode_iter_limit;
@@ -442,7 +515,14 @@ module erf_flow_engine (
   wire [G-1:0] d_write_gen;
   wire d_bias;
   wire d_alloc_request;
+  wire d_alloc_two;
+  wire d_alloc_keep;
   wire d_alloc_release;
+  wire d_fit_request;
+  wire [`ERF_OFFSET_W-1:0] d_fit_req_offset;
+  wire [7:0] d_fit_step;
+  wire d_llr_request;
+  wire d_llr_neighbor;
   wire d_retry_write;
   wire [`ERF_RETRY_IDX_W-1:0] d_retry_index;
   wire d_step_push;
@@ -473,12 +553,18 @@ module erf_flow_engine (
       .ev_grant_buf1    (d_grant_buf1),
       .ev_step_index    (d_step_index),
       .ev_kill_abort    (d_kill_abort),
+      .ev_fit_offset    (d_fit_offset),
+      .ev_fit_edge      (d_fit_edge),
       .rec              (p3_rec),
       .step_word        (p3_step_word),
       .step_ok          (p3_step_ok),
       .oset             (p3_oset),
       .retry            (p3_retry),
       .reads_used       (p3_used),
+      .plan_extend      (p3_plan_extend),
+      .plan_count       (p3_plan_count),
+      .plan_full        (p3_plan_full),
+      .plan_mask        (p3_plan_mask),
       .retry_loaded     (retry_loaded),
       .rec_write        (d_rec_write),
       .rec_next         (d_rec_next),
@@ -498,10 +584,18 @@ module erf_flow_engine (
       .group_delta      (d_group_delta),
       .group_fold       (d_group_fold),
       .group_own_page   (d_group_own_page),
+      .group_offsets    (d_group_offsets),
+      .group_buf        (d_group_buf),
+      .group_wl         (d_group_wl),
       .buf_setup        (d_buf_setup),
+      .setup_buf        (d_setup_buf),
       .setup_clear      (d_setup_clear),
       .setup_total      (d_setup_total),
+      .setup_neighbor   (d_setup_neighbor),
+      .setup_ones       (d_setup_ones),
       .decode           (d_decode),
+      .decode_buf       (d_decode_buf),
+      .decode_nbuf      (d_decode_nbuf),
       .decode_llr_sel   (d_decode_llr_sel),
       .decode_reads     (d_decode_reads),
       .decode_iter_limit(d_decode_iter_limit),
@@ -510,7 +604,14 @@ module erf_flow_engine (
       .write_gen        (d_write_gen),
       .bias             (d_bias),
       .alloc_request    (d_alloc_request),
+      .alloc_two        (d_alloc_two),
+      .alloc_keep       (d_alloc_keep),
       .alloc_release    (d_alloc_release),
+      .fit_request      (d_fit_request),
+      .fit_offset       (d_fit_req_offset),
+      .fit_step         (d_fit_step),
+      .llr_request      (d_llr_request),
+      .llr_neighbor     (d_llr_neighbor),
       .retry_write      (d_retry_write),
       .retry_index      (d_retry_index),
       .step_push        (d_step_push),
@@ -538,10 +639,18 @@ module erf_flow_engine (
   reg [7:0] p4_group_delta;
   reg [`ERF_FOLD_W-1:0] p4_group_fold;
   reg p4_group_own_page;
+  reg [`ERF_OFFSETS_W-1:0] p4_group_offsets;
+  reg [`ERF_BUF_W-1:0] p4_group_buf;
+  reg [`ERF_WL_W-1:0] p4_group_wl;
   reg p4_buf_setup;
+  reg [`ERF_BUF_W-1:0] p4_setup_buf;
   reg p4_setup_clear;
   reg [2:0] p4_setup_total;
+  reg p4_setup_neighbor;
+  reg p4_setup_ones;
   reg p4_decode;
+  reg [`ERF_BUF_W-1:0] p4_decode_buf;
+  reg [`ERF_BUF_W-1:0] p4_decode_nbuf;
   reg [`ERF_LLR_SEL_W-1:0] p4_decode_llr_sel;
   reg [2:0] p4_decode_reads;
   reg [`ERF_ITER_W-1:0] p4_decode_iter_limit;
@@ -553,7 +662,14 @@ module erf_flow_engine (
   reg [`ERF_COUNT_W-1:0] p4_cnt01;
   reg [`ERF_COUNT_W-1:0] p4_cnt10;
   reg p4_alloc_request;
+  reg p4_alloc_two;
+  reg p4_alloc_keep;
   reg p4_alloc_release;
+  reg p4_fit_request;
+  reg [`ERF_OFFSET_W-1:0] p4_fit_offset;
+  reg [7:0] p4_fit_step;
+  reg p4_llr_request;
+  reg p4_llr_neighbor;
   reg p4_retry_write;
   reg [`ERF_RETRY_IDX_W-1:0] p4_retry_index;
   reg p4_step_push;
@@ -588,10 +704,18 @@ module erf_flow_engine (
     p4_group_delta <= d_group_delta;
     p4_group_fold <= d_group_fold;
     p4_group_own_page <= d_group_own_page;
+    p4_group_offsets <= d_group_offsets;
+    p4_group_buf <= d_group_buf;
+    p4_group_wl <= d_group_wl;
     p4_buf_setup <= d_buf_setup;
+    p4_setup_buf <= d_setup_buf;
     p4_setup_clear <= d_setup_clear;
     p4_setup_total <= d_setup_total;
+    p4_setup_neighbor <= d_setup_neighbor;
+    p4_setup_ones <= d_setup_ones;
     p4_decode <= d_decode;
+    p4_decode_buf <= d_decode_buf;
+    p4_decode_nbuf <= d_decode_nbuf;
     p4_decode_llr_sel <= d_decode_llr_sel;
     p4_decode_reads <= d_decode_reads;
     p4_decode_iter_limit <= d_decode_iter_limit;
@@ -603,7 +727,14 @@ module erf_flow_engine (
     p4_cnt01 <= d_dd_cnt01;
     p4_cnt10 <= d_dd_cnt10;
     p4_alloc_request <= d_alloc_request;
+    p4_alloc_two <= d_alloc_two;
+    p4_alloc_keep <= d_alloc_keep;
     p4_alloc_release <= d_alloc_release;
+    p4_fit_request <= d_fit_request;
+    p4_fit_offset <= d_fit_req_offset;
+    p4_fit_step <= d_fit_step;
+    p4_llr_request <= d_llr_request;
+    p4_llr_neighbor <= d_llr_neighbor;
     p4_retry_write <= d_retry_write;
     p4_retry_index <= d_retry_index;
     p4_step_push <= d_step_push;
@@ -633,7 +764,8 @@ module erf_flow_engine (
   assign alloc_req_valid = live && p4_alloc_request;
   assign alloc_req_ctx = p4_ctx;
   assign alloc_req_gen = p4_gen_next;
-  assign alloc_req_two = 1'b0;
+  assign alloc_req_two = p4_alloc_two;
+  assign alloc_req_keep = p4_alloc_keep;
   assign alloc_release_valid = live && p4_alloc_release;
   assign alloc_release_ctx = p4_ctx;
   assign retry_wr_en = !rst && live && p4_retry_write;
@@ -653,8 +785,8 @@ module erf_flow_engine (
   assign rg_first = p4_group_first;
   assign rg_count = p4_group_count;
   assign rg_delta = p4_group_delta;
-  assign rg_offsets = p4_rec[`ERF_FREC_OFFSETS];
-  assign rg_buf = p4_rec[`ERF_FREC_BUF];
+  assign rg_offsets = p4_group_offsets;
+  assign rg_buf = p4_group_buf;
   assign rg_fold = p4_group_fold;
   assign rg_own_page = p4_group_own_page;
   assign rg_chan = p4_rec[`ERF_FREC_CHAN];
@@ -662,13 +794,15 @@ module erf_flow_engine (
   assign rg_plane = p4_rec[`ERF_FREC_PLANE];
   assign rg_ptype = p4_rec[`ERF_FREC_PTYPE];
   assign rg_block = p4_rec[`ERF_FREC_BLOCK];
-  assign rg_wl = p4_rec[`ERF_FREC_WL];
+  assign rg_wl = p4_group_wl;
 
   // soft assembler
   assign buf_setup_valid = live && p4_buf_setup;
-  assign buf_setup_buf = p4_rec[`ERF_FREC_BUF];
+  assign buf_setup_buf = p4_setup_buf;
   assign buf_setup_clear = p4_setup_clear;
   assign buf_setup_total = p4_setup_total;
+  assign buf_setup_neighbor = p4_setup_neighbor;
+  assign buf_setup_ones = p4_setup_ones;
 
   // threshold calibration
   assign bias_req_valid = live && p4_bias;
@@ -678,6 +812,18 @@ module erf_flow_engine (
   assign bias_req_offsets = p4_rec[`ERF_FREC_OFFSETS];
   assign bias_req_cnt01 = p4_cnt01;
   assign bias_req_cnt10 = p4_cnt10;
+  assign fit_req_valid = live && p4_fit_request;
+  assign fit_req_ctx = p4_ctx;
+  assign fit_req_gen = p4_gen_next;
+  assign fit_req_offset = p4_fit_offset;
+  assign fit_req_step = p4_fit_step;
+
+  // LLR calibration
+  assign llr_req_valid = live && p4_llr_request;
+  assign llr_req_ctx = p4_ctx;
+  assign llr_req_gen = p4_gen_next;
+  assign llr_req_buf = p4_rec[`ERF_FREC_BUF];
+  assign llr_req_neighbor = p4_llr_neighbor;
 
   // decode commands
   wire [DC_W-1:0] dc_head;
@@ -704,8 +850,8 @@ module erf_flow_engine (
       .s_data({
         p4_ctx,
         p4_gen_next,
-        p4_rec[`ERF_FREC_BUF],
-        p4_rec[`ERF_FREC_NBUF],
+        p4_decode_buf,
+        p4_decode_nbuf,
         p4_decode_llr_sel,
         p4_decode_reads,
         p4_decode_iter_limit,
@@ -767,11 +913,22 @@ module erf_flow_engine (
   assign cq_record = cq_head[255:0];
   assign cq_accept_time = cq_head[CQ_W-1:256];
 
-  // A completion event is let in only while its record will find room, counting those still in the stages.
+  // A completion event is let in only while its record will find room, counting those still in the stages. The room
+  // is registered to keep this count off the event selection, so it keeps one entry spare for a completion event
+  // chosen in the cycle the count is taken.
   wire [2:0] cpl_in_flight = {2'd0, ev_valid && (ev_type == `ERF_EV_CPL)} +
       {2'd0, p2_valid && (p2_type == `ERF_EV_CPL)} + {2'd0, p3_valid && (p3_type == `ERF_EV_CPL)} +
       {2'd0, p4_valid && p4_cpl_push};
+  reg cpl_room_reg;
 
-  assign cpl_room = ({1'b0, cq_count} + cpl_in_flight) < CQ_ROOM;
+  always @(posedge clk) begin
+    if (rst) begin
+      cpl_room_reg <= 1'b0;
+    end else begin
+      cpl_room_reg <= ({1'b0, cq_count} + {1'b0, cpl_in_flight}) < CQ_SPARE;
+    end
+  end
+
+  assign cpl_room = cpl_room_reg;
 
 endmodule

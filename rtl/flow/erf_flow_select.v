@@ -48,6 +48,14 @@ module erf_flow_select (
     bias_rsp_ctx,
     bias_rsp_gen,
     bias_rsp_offsets,
+    fit_rsp_valid,
+    fit_rsp_ctx,
+    fit_rsp_gen,
+    fit_rsp_offset,
+    fit_rsp_edge,
+    llr_rsp_valid,
+    llr_rsp_ctx,
+    llr_rsp_gen,
     wr_done_valid,
     wr_done_ctx,
     wr_done_gen,
@@ -82,7 +90,9 @@ module erf_flow_select (
     ev_grant_buf1,
     ev_step_prog,
     ev_step_index,
-    ev_kill_abort
+    ev_kill_abort,
+    ev_fit_offset,
+    ev_fit_edge
 );
 
   `include "erf_defs.vh"
@@ -97,21 +107,24 @@ module erf_flow_select (
   localparam DD_DEPTH = 2;
   localparam WR_DONE_DEPTH = 4;
 
-  localparam SOURCES = 8;
-  localparam [2:0] SRC_JOB = 3'd0;
-  localparam [2:0] SRC_GRANT = 3'd1;
-  localparam [2:0] SRC_RD = 3'd2;
-  localparam [2:0] SRC_CUT = 3'd3;
-  localparam [2:0] SRC_DD = 3'd4;
-  localparam [2:0] SRC_BIAS = 3'd5;
-  localparam [2:0] SRC_WR = 3'd6;
-  localparam [2:0] SRC_STEP = 3'd7;
+  localparam SOURCES = 10;
+  localparam [3:0] SRC_JOB = 4'd0;
+  localparam [3:0] SRC_GRANT = 4'd1;
+  localparam [3:0] SRC_RD = 4'd2;
+  localparam [3:0] SRC_CUT = 4'd3;
+  localparam [3:0] SRC_DD = 4'd4;
+  localparam [3:0] SRC_BIAS = 4'd5;
+  localparam [3:0] SRC_WR = 4'd6;
+  localparam [3:0] SRC_STEP = 4'd7;
+  localparam [3:0] SRC_FIT = 4'd8;
+  localparam [3:0] SRC_LLR = 4'd9;
 
   localparam RD_W = CG + `ERF_RDONE_W;
   localparam DD_W = CG + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1;
   localparam BIAS_W = CG + `ERF_OFFSETS_W;
   localparam WR_W = CG + 1;
   localparam STEP_W = CG + `ERF_PROG_W + `ERF_STEP_W;
+  localparam FIT_W = CG + `ERF_OFFSET_W + 1;
 
   input wire clk;
   input wire rst;
@@ -157,6 +170,14 @@ module erf_flow_select (
   input wire [CTX_W-1:0] bias_rsp_ctx;
   input wire [G-1:0] bias_rsp_gen;
   input wire [`ERF_OFFSETS_W-1:0] bias_rsp_offsets;
+  input wire fit_rsp_valid;
+  input wire [CTX_W-1:0] fit_rsp_ctx;
+  input wire [G-1:0] fit_rsp_gen;
+  input wire [`ERF_OFFSET_W-1:0] fit_rsp_offset;
+  input wire fit_rsp_edge;
+  input wire llr_rsp_valid;
+  input wire [CTX_W-1:0] llr_rsp_ctx;
+  input wire [G-1:0] llr_rsp_gen;
   input wire wr_done_valid;
   input wire [CTX_W-1:0] wr_done_ctx;
   input wire [G-1:0] wr_done_gen;
@@ -192,6 +213,8 @@ module erf_flow_select (
   output reg [`ERF_PROG_W-1:0] ev_step_prog;
   output reg [`ERF_STEP_W-1:0] ev_step_index;
   output reg ev_kill_abort;
+  output reg [`ERF_OFFSET_W-1:0] ev_fit_offset;
+  output reg ev_fit_edge;
 
   reg [CONTEXTS-1:0] lock_reg;
 
@@ -203,12 +226,16 @@ module erf_flow_select (
   wire bias_room;
   wire wd_room;
   wire st_room;
+  wire fit_room;
+  wire llr_room;
   wire [$clog2(RD_DEPTH+1)-1:0] rd_count;
   wire [$clog2(CONTEXTS+1)-1:0] cut_count;
   wire [$clog2(DD_DEPTH+1)-1:0] dq_count;
   wire [$clog2(CONTEXTS+1)-1:0] bias_count;
   wire [$clog2(WR_DONE_DEPTH+1)-1:0] wd_count;
   wire [$clog2(CONTEXTS+1)-1:0] st_count;
+  wire [$clog2(CONTEXTS+1)-1:0] fit_count;
+  wire [$clog2(CONTEXTS+1)-1:0] llr_count;
 
   wire [CONTEXTS-1:0] kill_grant;
   wire [CONTEXTS-1:0] cpl_grant;
@@ -231,6 +258,12 @@ module erf_flow_select (
   wire st_valid;
   wire st_pop;
   wire [STEP_W-1:0] st_head;
+  wire fit_valid;
+  wire fit_pop;
+  wire [FIT_W-1:0] fit_head;
+  wire llr_valid;
+  wire llr_pop;
+  wire [CG-1:0] llr_head;
   erf_fifo #(
       .WIDTH(RD_W),
       .DEPTH(RD_DEPTH)
@@ -332,6 +365,36 @@ module erf_flow_select (
       .count  (st_count)
   );
 
+  erf_fifo #(
+      .WIDTH(FIT_W),
+      .DEPTH(CONTEXTS)
+  ) u_fit (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(fit_rsp_valid),
+      .s_ready(fit_room),
+      .s_data ({fit_rsp_ctx, fit_rsp_gen, fit_rsp_offset, fit_rsp_edge}),
+      .m_valid(fit_valid),
+      .m_ready(fit_pop),
+      .m_data (fit_head),
+      .count  (fit_count)
+  );
+
+  erf_fifo #(
+      .WIDTH(CG),
+      .DEPTH(CONTEXTS)
+  ) u_llr (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(llr_rsp_valid),
+      .s_ready(llr_room),
+      .s_data ({llr_rsp_ctx, llr_rsp_gen}),
+      .m_valid(llr_valid),
+      .m_ready(llr_pop),
+      .m_data (llr_head),
+      .count  (llr_count)
+  );
+
   // generations by context
   wire [G-1:0] gen_of[0:CONTEXTS-1];
 
@@ -363,8 +426,12 @@ module erf_flow_select (
   assign head_gen[SRC_WR] = wd_head[WR_W-CTX_W-1-:G];
   assign head_ctx[SRC_STEP] = st_head[STEP_W-1-:CTX_W];
   assign head_gen[SRC_STEP] = st_head[STEP_W-CTX_W-1-:G];
+  assign head_ctx[SRC_FIT] = fit_head[FIT_W-1-:CTX_W];
+  assign head_gen[SRC_FIT] = fit_head[FIT_W-CTX_W-1-:G];
+  assign head_ctx[SRC_LLR] = llr_head[CG-1-:CTX_W];
+  assign head_gen[SRC_LLR] = llr_head[G-1:0];
   assign head_valid = {
-    st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
+    llr_valid, fit_valid, st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
   };
 
   // decode result fields
@@ -399,7 +466,7 @@ module erf_flow_select (
   wire [CTX_W-1:0] cpl_ctx;
   wire cpl_any;
   wire [SOURCES-1:0] src_grant;
-  wire [2:0] src_index;
+  wire [3:0] src_index;
   wire src_any;
 
   wire take_kill = kill_any;
@@ -453,12 +520,31 @@ module erf_flow_select (
   assign bias_pop = pop[SRC_BIAS];
   assign wd_pop = pop[SRC_WR];
   assign st_pop = pop[SRC_STEP];
+  assign fit_pop = pop[SRC_FIT];
+  assign llr_pop = pop[SRC_LLR];
 
   // chosen event
   reg [`ERF_EV_W-1:0] pick_type;
   reg [CTX_W-1:0] pick_ctx;
   reg [G-1:0] pick_gen;
   reg pick_ghost;
+  reg [CTX_W-1:0] src_ctx;
+  reg [G-1:0] src_gen;
+  reg src_stale;
+
+  // head of the granted source, an AND-OR over the one-hot grant
+  always @* begin
+    src_ctx   = {CTX_W{1'b0}};
+    src_gen   = {G{1'b0}};
+    src_stale = 1'b0;
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      if (src_grant[s]) begin
+        src_ctx   = src_ctx | head_ctx[s];
+        src_gen   = src_gen | head_gen[s];
+        src_stale = src_stale | stale[s];
+      end
+    end
+  end
 
   always @* begin
     pick_ghost = 1'b0;
@@ -471,9 +557,9 @@ module erf_flow_select (
       pick_ctx  = cpl_ctx;
       pick_gen  = gen_of[cpl_ctx];
     end else begin
-      pick_ctx   = head_ctx[src_index];
-      pick_gen   = head_gen[src_index];
-      pick_ghost = stale[src_index];
+      pick_ctx   = src_ctx;
+      pick_gen   = src_gen;
+      pick_ghost = src_stale;
       case (src_index)
         SRC_JOB: pick_type = `ERF_EV_JOB;
         SRC_GRANT: pick_type = `ERF_EV_GRANT;
@@ -482,6 +568,8 @@ module erf_flow_select (
         SRC_DD: pick_type = `ERF_EV_DECODE;
         SRC_BIAS: pick_type = `ERF_EV_BIAS;
         SRC_WR: pick_type = `ERF_EV_WR_DONE;
+        SRC_FIT: pick_type = `ERF_EV_FIT;
+        SRC_LLR: pick_type = `ERF_EV_LLR;
         default: pick_type = `ERF_EV_STEP;
       endcase
     end
@@ -521,6 +609,10 @@ module erf_flow_select (
     end
     if (taken[SRC_WR]) begin
       ev_wr_ok <= wd_head[0];
+    end
+    if (taken[SRC_FIT]) begin
+      ev_fit_offset <= fit_head[`ERF_OFFSET_W:1];
+      ev_fit_edge   <= fit_head[0];
     end
     if (taken[SRC_STEP]) begin
       ev_step_prog  <= st_head[`ERF_PROG_W+`ERF_STEP_W-1:`ERF_STEP_W];

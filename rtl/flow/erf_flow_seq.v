@@ -1,5 +1,6 @@
 // Flow sequencer: accepts jobs into recovery contexts and runs each context's step program.
-// Jobs, buffer grants, read results, decode results, bias results, write results, deadlines and aborts become events
+// Jobs, buffer grants, read results, decode results, bias, fit and calibration results, write results, deadlines and
+// aborts become events
 // that one pipelined step engine serves for all contexts. Generations kept here in flops make every command of an
 // abandoned step or an ended job stale in the units that hold it. Each accepted job leaves exactly one completion.
 module erf_flow_seq (
@@ -64,6 +65,8 @@ module erf_flow_seq (
     buf_setup_buf,
     buf_setup_clear,
     buf_setup_total,
+    buf_setup_neighbor,
+    buf_setup_ones,
     buf_quiet,
     dec_buf_active,
     dc_valid,
@@ -119,7 +122,25 @@ module erf_flow_seq (
     bias_rsp_valid,
     bias_rsp_ctx,
     bias_rsp_gen,
-    bias_rsp_offsets
+    bias_rsp_offsets,
+    fit_req_valid,
+    fit_req_ctx,
+    fit_req_gen,
+    fit_req_offset,
+    fit_req_step,
+    fit_rsp_valid,
+    fit_rsp_ctx,
+    fit_rsp_gen,
+    fit_rsp_offset,
+    fit_rsp_edge,
+    llr_req_valid,
+    llr_req_ctx,
+    llr_req_gen,
+    llr_req_buf,
+    llr_req_neighbor,
+    llr_rsp_valid,
+    llr_rsp_ctx,
+    llr_rsp_gen
 );
 
   `include "erf_defs.vh"
@@ -195,6 +216,8 @@ module erf_flow_seq (
   output wire [`ERF_BUF_W-1:0] buf_setup_buf;
   output wire buf_setup_clear;
   output wire [2:0] buf_setup_total;
+  output wire buf_setup_neighbor;
+  output wire buf_setup_ones;
   input wire [NB-1:0] buf_quiet;
   input wire [NB-1:0] dec_buf_active;
   output wire dc_valid;
@@ -251,6 +274,24 @@ module erf_flow_seq (
   input wire [CTX_W-1:0] bias_rsp_ctx;
   input wire [G-1:0] bias_rsp_gen;
   input wire [`ERF_OFFSETS_W-1:0] bias_rsp_offsets;
+  output wire fit_req_valid;
+  output wire [CTX_W-1:0] fit_req_ctx;
+  output wire [G-1:0] fit_req_gen;
+  output wire [`ERF_OFFSET_W-1:0] fit_req_offset;
+  output wire [7:0] fit_req_step;
+  input wire fit_rsp_valid;
+  input wire [CTX_W-1:0] fit_rsp_ctx;
+  input wire [G-1:0] fit_rsp_gen;
+  input wire [`ERF_OFFSET_W-1:0] fit_rsp_offset;
+  input wire fit_rsp_edge;
+  output wire llr_req_valid;
+  output wire [CTX_W-1:0] llr_req_ctx;
+  output wire [G-1:0] llr_req_gen;
+  output wire [`ERF_BUF_W-1:0] llr_req_buf;
+  output wire llr_req_neighbor;
+  input wire llr_rsp_valid;
+  input wire [CTX_W-1:0] llr_rsp_ctx;
+  input wire [G-1:0] llr_rsp_gen;
 
   // cycle counter
   reg [31:0] cycle_reg;
@@ -390,6 +431,7 @@ module erf_flow_seq (
   wire [CTX_W-1:0] alloc_req_ctx;
   wire [G-1:0] alloc_req_gen;
   wire alloc_req_two;
+  wire alloc_req_keep;
   wire alloc_release_valid;
   wire [CTX_W-1:0] alloc_release_ctx;
   wire grant_valid;
@@ -409,6 +451,7 @@ module erf_flow_seq (
       .req_ctx       (alloc_req_ctx),
       .req_gen       (alloc_req_gen),
       .req_two       (alloc_req_two),
+      .req_keep      (alloc_req_keep),
       .release_valid (alloc_release_valid),
       .release_ctx   (alloc_release_ctx),
       .buf_quiet     (buf_quiet),
@@ -452,6 +495,8 @@ module erf_flow_seq (
   wire [`ERF_PROG_W-1:0] ev_step_prog;
   wire [`ERF_STEP_W-1:0] ev_step_index;
   wire ev_kill_abort;
+  wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
+  wire ev_fit_edge;
 
   erf_flow_select #(
       .CONTEXTS(CONTEXTS)
@@ -500,6 +545,14 @@ module erf_flow_seq (
       .bias_rsp_ctx    (bias_rsp_ctx),
       .bias_rsp_gen    (bias_rsp_gen),
       .bias_rsp_offsets(bias_rsp_offsets),
+      .fit_rsp_valid   (fit_rsp_valid),
+      .fit_rsp_ctx     (fit_rsp_ctx),
+      .fit_rsp_gen     (fit_rsp_gen),
+      .fit_rsp_offset  (fit_rsp_offset),
+      .fit_rsp_edge    (fit_rsp_edge),
+      .llr_rsp_valid   (llr_rsp_valid),
+      .llr_rsp_ctx     (llr_rsp_ctx),
+      .llr_rsp_gen     (llr_rsp_gen),
       .wr_done_valid   (wr_done_valid),
       .wr_done_ctx     (wr_done_ctx),
       .wr_done_gen     (wr_done_gen),
@@ -534,7 +587,9 @@ module erf_flow_seq (
       .ev_grant_buf1   (ev_grant_buf1),
       .ev_step_prog    (ev_step_prog),
       .ev_step_index   (ev_step_index),
-      .ev_kill_abort   (ev_kill_abort)
+      .ev_kill_abort   (ev_kill_abort),
+      .ev_fit_offset   (ev_fit_offset),
+      .ev_fit_edge     (ev_fit_edge)
   );
 
   // tables
@@ -608,6 +663,8 @@ module erf_flow_seq (
       .ev_step_prog       (ev_step_prog),
       .ev_step_index      (ev_step_index),
       .ev_kill_abort      (ev_kill_abort),
+      .ev_fit_offset      (ev_fit_offset),
+      .ev_fit_edge        (ev_fit_edge),
       .prog_rd_en         (prog_rd_en),
       .prog_rd_addr       (prog_rd_addr),
       .prog_rd_data       (prog_rd_data),
@@ -636,6 +693,7 @@ module erf_flow_seq (
       .alloc_req_ctx      (alloc_req_ctx),
       .alloc_req_gen      (alloc_req_gen),
       .alloc_req_two      (alloc_req_two),
+      .alloc_req_keep     (alloc_req_keep),
       .alloc_release_valid(alloc_release_valid),
       .alloc_release_ctx  (alloc_release_ctx),
       .cpl_room           (cpl_room),
@@ -666,6 +724,8 @@ module erf_flow_seq (
       .buf_setup_buf      (buf_setup_buf),
       .buf_setup_clear    (buf_setup_clear),
       .buf_setup_total    (buf_setup_total),
+      .buf_setup_neighbor (buf_setup_neighbor),
+      .buf_setup_ones     (buf_setup_ones),
       .dc_valid           (dc_valid),
       .dc_ready           (dc_ready),
       .dc_ctx             (dc_ctx),
@@ -695,15 +755,26 @@ module erf_flow_seq (
       .bias_req_offsets   (bias_req_offsets),
       .bias_req_cnt01     (bias_req_cnt01),
       .bias_req_cnt10     (bias_req_cnt10),
+      .fit_req_valid      (fit_req_valid),
+      .fit_req_ctx        (fit_req_ctx),
+      .fit_req_gen        (fit_req_gen),
+      .fit_req_offset     (fit_req_offset),
+      .fit_req_step       (fit_req_step),
+      .llr_req_valid      (llr_req_valid),
+      .llr_req_ctx        (llr_req_ctx),
+      .llr_req_gen        (llr_req_gen),
+      .llr_req_buf        (llr_req_buf),
+      .llr_req_neighbor   (llr_req_neighbor),
       .cq_valid           (cq_valid),
       .cq_ready           (cq_ready),
       .cq_record          (cq_record),
       .cq_accept_time     (cq_accept_time)
   );
 
-  // inputs kept for later steps
-  // The issuer takes a read group in every cycle after reset, which the bound checker asserts. Stripe width, fold
-  // mode, read index and ones count serve the sweep and RAID steps that this build does not run.
+  // inputs the flow does not look at
+  // The issuer takes a read group in every cycle after reset, which the bound checker asserts. The calibration unit
+  // takes fold mode, read index and ones count of sweep reads straight from the intake, and the stripe width serves
+  // the RAID step that this build does not run.
   wire [31:0] unused_stripe_max;
   wire unused_inputs;
 

@@ -21,7 +21,8 @@ module erf_flow_step_check (
   wire [`ERF_ITER_W-1:0] iter_limit = step_word[`ERF_STEP_ITER];
   wire [2:0] reads = step_word[`ERF_STEP_READS];
 
-  wire opcode_built = (opcode == `ERF_OP_END) || (opcode == `ERF_OP_HARD);
+  // RAID steps are refused until the RAID unit runs them
+  wire opcode_built = (opcode <= `ERF_OP_NEIGHBOR);
 
   wire decodes = (opcode == `ERF_OP_HARD) || (opcode == `ERF_OP_SOFT) || (opcode == `ERF_OP_LLR_CAL) ||
       (opcode == `ERF_OP_RAID);

@@ -531,10 +531,10 @@ module erf_read_issue (
   end
 
   // offset step of the selected read
-  // Soft read i moves every slot by delta times 0, +1, -1, +2, -2, +3, -3. Sweep read i moves slot 0 by delta times
-  // i - 8. The delta is unsigned.
+  // Soft read i moves every slot by delta times 0, +1, -1, +2, -2, +3, -3, with a signed delta. Sweep read i moves
+  // slot 0 by the unsigned sweep step times i - 8.
   always @* begin
-    soft_amount = {{(STEP_W - 8) {1'b0}}, sel_delta} * {{(STEP_W - 3) {1'b0}}, ({1'b0, sel_index_reg[2:1]} + {2'b0, sel_index_reg[0]})};
+    soft_amount = {{(STEP_W - 8) {sel_delta[7]}}, sel_delta} * {{(STEP_W - 3) {1'b0}}, ({1'b0, sel_index_reg[2:1]} + {2'b0, sel_index_reg[0]})};
     if (!sel_index_reg[0] && (sel_index_reg[2:0] != 3'd0)) begin
       soft_amount = -soft_amount;
     end

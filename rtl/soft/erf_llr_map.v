@@ -347,7 +347,7 @@ module erf_llr_map (
 
   always @(posedge clk) begin
     if (map_valid) begin
-      m1_class_reg <= cell_classes(map_bins, map_nbits, map_sel == `ERF_LLR_NEIGHBOR);
+      m1_class_reg <= cell_classes(map_bins, map_nbits, 1'b1);
       for (i = 0; i < CLASSES; i = i + 1) begin
         m1_table_reg[i] <= map_table[i*LLR_W+:LLR_W];
       end

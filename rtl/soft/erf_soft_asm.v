@@ -22,6 +22,8 @@ module erf_soft_asm (
     buf_setup_buf,
     buf_setup_clear,
     buf_setup_total,
+    buf_setup_neighbor,
+    buf_setup_ones,
     buf_quiet,
     bin_count_valid,
     bin_count_buf,
@@ -81,6 +83,8 @@ module erf_soft_asm (
   input wire [BUF_W-1:0] buf_setup_buf;
   input wire buf_setup_clear;
   input wire [2:0] buf_setup_total;
+  input wire buf_setup_neighbor;
+  input wire buf_setup_ones;
   output wire [BUFFERS-1:0] buf_quiet;
   output wire bin_count_valid;
   output wire [BUF_W-1:0] bin_count_buf;
@@ -337,9 +341,27 @@ module erf_soft_asm (
     end
   endgenerate
 
+  // Neighbor bits come from bit 0 of a buffer set up for a neighbor read. Any other buffer reads as all zeros, and a
+  // neighbor buffer set up without a read (no wordline above) as all ones.
+  reg [BUFFERS-1:0] neighbor_read_reg;
+  reg [BUFFERS-1:0] neighbor_ones_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      neighbor_read_reg <= {BUFFERS{1'b0}};
+      neighbor_ones_reg <= {BUFFERS{1'b0}};
+    end else if (buf_setup_valid) begin
+      neighbor_read_reg[buf_setup_buf] <= buf_setup_neighbor && !buf_setup_ones;
+      neighbor_ones_reg[buf_setup_buf] <= buf_setup_neighbor && buf_setup_ones;
+    end
+  end
+
+  wire neighbor_read = neighbor_read_reg[dec_nbuf_reg];
+  wire neighbor_ones = neighbor_ones_reg[dec_nbuf_reg];
+
   generate
     for (j = 0; j < Z; j = j + 1) begin : g_nbits
-      assign dec_neighbor_bits[j] = dec_neighbor_column[j*SB];
+      assign dec_neighbor_bits[j] = neighbor_read ? dec_neighbor_column[j*SB] : neighbor_ones;
     end
   endgenerate
 
