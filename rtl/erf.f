@@ -14,7 +14,7 @@ rtl/io/erf_intake.v
 -f rtl/soft/erf_soft.f
 
 // threshold calibration (rtl/cal)
-rtl/cal/erf_thr_cal.v
+-f rtl/cal/erf_cal.f
 
 // LDPC decoder (rtl/ldpc)
 -f rtl/ldpc/erf_ldpc.f

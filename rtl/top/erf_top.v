@@ -207,6 +207,8 @@ module erf_top #(
   wire [`ERF_BUF_W-1:0]     buf_setup_buf;
   wire                      buf_setup_clear;
   wire [2:0]                buf_setup_total;
+  wire                      buf_setup_neighbor;
+  wire                      buf_setup_ones;
   wire [`ERF_BUFFERS-1:0]   buf_quiet;
   wire                      bin_count_valid;
   wire [`ERF_BUF_W-1:0]     bin_count_buf;
@@ -318,6 +320,30 @@ module erf_top #(
   wire [CTX_W-1:0]          bias_rsp_ctx;
   wire [GEN_W-1:0]          bias_rsp_gen;
   wire [`ERF_OFFSETS_W-1:0] bias_rsp_offsets;
+
+  // valley fit and LLR calibration
+  wire                      fit_req_valid;
+  wire [CTX_W-1:0]          fit_req_ctx;
+  wire [GEN_W-1:0]          fit_req_gen;
+  wire [`ERF_OFFSET_W-1:0]  fit_req_offset;
+  wire [7:0]                fit_req_step;
+  wire                      fit_rsp_valid;
+  wire [CTX_W-1:0]          fit_rsp_ctx;
+  wire [GEN_W-1:0]          fit_rsp_gen;
+  wire [`ERF_OFFSET_W-1:0]  fit_rsp_offset;
+  wire                      fit_rsp_edge;
+  wire                      llr_req_valid;
+  wire [CTX_W-1:0]          llr_req_ctx;
+  wire [GEN_W-1:0]          llr_req_gen;
+  wire [`ERF_BUF_W-1:0]     llr_req_buf;
+  wire                      llr_req_neighbor;
+  wire                      llr_rsp_valid;
+  wire [CTX_W-1:0]          llr_rsp_ctx;
+  wire [GEN_W-1:0]          llr_rsp_gen;
+  wire                      cal_wr_valid;
+  wire [`ERF_BUF_W-1:0]     cal_wr_buf;
+  wire [`ERF_CLASS_W-1:0]   cal_wr_class;
+  wire [`ERF_LLR_W-1:0]     cal_wr_llr;
 
   // register block
   erf_regs #(
@@ -448,6 +474,8 @@ module erf_top #(
       .buf_setup_buf   (buf_setup_buf),
       .buf_setup_clear (buf_setup_clear),
       .buf_setup_total (buf_setup_total),
+      .buf_setup_neighbor(buf_setup_neighbor),
+      .buf_setup_ones  (buf_setup_ones),
       .buf_quiet       (buf_quiet),
       .dec_buf_active  (dec_buf_active),
       .dc_valid        (dc_valid),
@@ -503,7 +531,25 @@ module erf_top #(
       .bias_rsp_valid  (bias_rsp_valid),
       .bias_rsp_ctx    (bias_rsp_ctx),
       .bias_rsp_gen    (bias_rsp_gen),
-      .bias_rsp_offsets(bias_rsp_offsets)
+      .bias_rsp_offsets(bias_rsp_offsets),
+      .fit_req_valid   (fit_req_valid),
+      .fit_req_ctx     (fit_req_ctx),
+      .fit_req_gen     (fit_req_gen),
+      .fit_req_offset  (fit_req_offset),
+      .fit_req_step    (fit_req_step),
+      .fit_rsp_valid   (fit_rsp_valid),
+      .fit_rsp_ctx     (fit_rsp_ctx),
+      .fit_rsp_gen     (fit_rsp_gen),
+      .fit_rsp_offset  (fit_rsp_offset),
+      .fit_rsp_edge    (fit_rsp_edge),
+      .llr_req_valid   (llr_req_valid),
+      .llr_req_ctx     (llr_req_ctx),
+      .llr_req_gen     (llr_req_gen),
+      .llr_req_buf     (llr_req_buf),
+      .llr_req_neighbor(llr_req_neighbor),
+      .llr_rsp_valid   (llr_rsp_valid),
+      .llr_rsp_ctx     (llr_rsp_ctx),
+      .llr_rsp_gen     (llr_rsp_gen)
   );
 
   // threshold calibration
@@ -519,6 +565,7 @@ module erf_top #(
       .cfg_ready       (cfg_ready_cal),
       .cfg_rdata       (cfg_rdata_cal),
       .cfg_error       (cfg_error_cal),
+      .flat_limit      (flat_limit),
       .bias_req_valid  (bias_req_valid),
       .bias_req_ctx    (bias_req_ctx),
       .bias_req_gen    (bias_req_gen),
@@ -529,7 +576,37 @@ module erf_top #(
       .bias_rsp_valid  (bias_rsp_valid),
       .bias_rsp_ctx    (bias_rsp_ctx),
       .bias_rsp_gen    (bias_rsp_gen),
-      .bias_rsp_offsets(bias_rsp_offsets)
+      .bias_rsp_offsets(bias_rsp_offsets),
+      .rd_done_valid   (rd_done_valid),
+      .rd_done_ctx     (rd_done_ctx),
+      .rd_done_status  (rd_done_status),
+      .rd_done_fold    (rd_done_fold),
+      .rd_done_index   (rd_done_index),
+      .rd_done_ones    (rd_done_ones),
+      .fit_req_valid   (fit_req_valid),
+      .fit_req_ctx     (fit_req_ctx),
+      .fit_req_gen     (fit_req_gen),
+      .fit_req_offset  (fit_req_offset),
+      .fit_req_step    (fit_req_step),
+      .fit_rsp_valid   (fit_rsp_valid),
+      .fit_rsp_ctx     (fit_rsp_ctx),
+      .fit_rsp_gen     (fit_rsp_gen),
+      .fit_rsp_offset  (fit_rsp_offset),
+      .fit_rsp_edge    (fit_rsp_edge),
+      .llr_req_valid   (llr_req_valid),
+      .llr_req_ctx     (llr_req_ctx),
+      .llr_req_gen     (llr_req_gen),
+      .llr_req_buf     (llr_req_buf),
+      .llr_req_neighbor(llr_req_neighbor),
+      .llr_rsp_valid   (llr_rsp_valid),
+      .llr_rsp_ctx     (llr_rsp_ctx),
+      .llr_rsp_gen     (llr_rsp_gen),
+      .tally_cells     (tally_cells),
+      .tally_ones      (tally_ones),
+      .cal_wr_valid    (cal_wr_valid),
+      .cal_wr_buf      (cal_wr_buf),
+      .cal_wr_class    (cal_wr_class),
+      .cal_wr_llr      (cal_wr_llr)
   );
 
   // read issuer
@@ -666,6 +743,8 @@ module erf_top #(
       .buf_setup_buf  (buf_setup_buf),
       .buf_setup_clear(buf_setup_clear),
       .buf_setup_total(buf_setup_total),
+      .buf_setup_neighbor(buf_setup_neighbor),
+      .buf_setup_ones (buf_setup_ones),
       .buf_quiet      (buf_quiet),
       .bin_count_valid(bin_count_valid),
       .bin_count_buf  (bin_count_buf),
@@ -711,10 +790,10 @@ module erf_top #(
       .tally_dec   (tally_dec),
       .tally_cells (tally_cells),
       .tally_ones  (tally_ones),
-      .cal_wr_valid(1'b0),
-      .cal_wr_buf  ({`ERF_BUF_W{1'b0}}),
-      .cal_wr_class({`ERF_CLASS_W{1'b0}}),
-      .cal_wr_llr  ({`ERF_LLR_W{1'b0}})
+      .cal_wr_valid(cal_wr_valid),
+      .cal_wr_buf  (cal_wr_buf),
+      .cal_wr_class(cal_wr_class),
+      .cal_wr_llr  (cal_wr_llr)
   );
 
   // LDPC decoder
