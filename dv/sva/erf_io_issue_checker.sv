@@ -50,7 +50,7 @@ module erf_io_issue_checker #(
   assert property (@(posedge clk) rst |-> !m_rd_tvalid && !rg_ready)
   else $error("erf_read_issue: m_rd_tvalid or rg_ready high in reset");
 
-  assert property (@(posedge clk) disable iff (!active) rg_ready)
+  assert property (@(posedge clk) active |-> rg_ready)
   else $error("erf_read_issue: rg_ready low outside reset");
 
   assert property (@(posedge clk) disable iff (!active) !$isunknown(

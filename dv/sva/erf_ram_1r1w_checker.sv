@@ -10,13 +10,23 @@ module erf_ram_1r1w_checker #(
     input logic [ADDR_W-1:0] wr_addr
 );
 
-  assert property (@(posedge clk) !(rd_en && wr_en && rd_addr == wr_addr))
+  // The wrappers have no reset, and the logic that drives them holds random values until its own reset has taken
+  // effect, so the checks start a few cycles after time zero.
+  int unsigned warmup_cycles;
+  initial warmup_cycles = 0;
+  always @(posedge clk) begin
+    if (warmup_cycles < 4) begin
+      warmup_cycles <= warmup_cycles + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (warmup_cycles < 4) !(rd_en && wr_en && rd_addr == wr_addr))
   else $error("erf_ram_1r1w: read and write of address %0d in one cycle", rd_addr);
 
-  assert property (@(posedge clk) rd_en |-> rd_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (warmup_cycles < 4) rd_en |-> rd_addr < DEPTH)
   else $error("erf_ram_1r1w: read address %0d past depth %0d", rd_addr, DEPTH);
 
-  assert property (@(posedge clk) wr_en |-> wr_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (warmup_cycles < 4) wr_en |-> wr_addr < DEPTH)
   else $error("erf_ram_1r1w: write address %0d past depth %0d", wr_addr, DEPTH);
 
 endmodule
