@@ -50,3 +50,9 @@ ram_1r1w_asap7_SEEDS := 1 2
 
 # LDPC decoder unit tests
 include dv/tests_ldpc.mk
+
+# threshold calibration unit tests
+include dv/tests_cal.mk
+
+# top-level tests
+include dv/tests_top.mk

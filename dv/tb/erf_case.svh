@@ -1,0 +1,320 @@
+// Case files written by the reference model: stimulus, die images, faults and expected results
+
+class erf_case_item;
+  string         kind;  // "apb", "job" or "wait"
+  bit     [15:0] addr;
+  bit     [31:0] data;
+  bit            expect_error;
+  int            count;
+  erf_job        job;
+endclass
+
+class erf_case;
+  erf_env              env;
+  string               dir;
+  erf_case_item        items                                       [$];
+  erf_job              case_jobs                                   [$];
+  bit           [63:0] exp_records                                 [$];
+  int                  fault_number                                [$];
+  string               fault_kind                                  [$];
+  int                  total_completions;
+  bit                  serial;  // honor every wait of the stimulus
+  bit                  loaded;
+
+  function new(erf_env env, string dir);
+    this.env = env;
+    this.dir = dir;
+    serial   = $test$plusargs("SERIAL");
+  endfunction
+
+  function int open_file(string name, output int fd);
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) erf_log::error($sformatf("case file %s/%s is missing (run the model first)", dir, name));
+    return fd;
+  endfunction
+
+  function bit load();
+    int fd;
+    string line;
+    loaded = 0;
+    if (dir == "") begin
+      erf_log::error("this test needs +CASE_DIR=<folder of the model's case output>");
+      return 0;
+    end
+    if (!load_dies() || !load_stimulus() || !load_expected()) return 0;
+    loaded = 1;
+    return 1;
+  endfunction
+
+  function bit load_dies();
+    int fd;
+    string line, word, mode, path;
+    int channel, die, plane, block, wl, disturb_reads, disturb_step;
+    if (open_file("dies.txt", fd) == 0) return 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "die") begin
+        void'($sscanf(line, "die %d %d %s %d %d", channel, die, mode, disturb_reads, disturb_step));
+        env.nand_model.die_mode[channel * 8 + die] =
+            mode == "fail" ? ERF_DIE_FAIL : mode == "zero" ? ERF_DIE_ZERO : ERF_DIE_OK;
+        env.nand_model.die_disturb_reads[channel*8+die] = disturb_reads;
+        env.nand_model.die_disturb_step[channel*8+die] = disturb_step;
+      end else if (word == "image") begin
+        void'($sscanf(line, "image %d %d %d %d %d %s", channel, die, plane, block, wl, path));
+        if (!env.nand_model.load_image(
+                erf_nand_model::page_key(4'(channel), 3'(die), 1'(plane), 16'(block), 12'(wl)), {dir, "/", path}
+            ))
+          return 0;
+      end else begin
+        erf_log::error($sformatf("dies.txt: unknown line %s", line));
+      end
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // Groups job beats as the job queue does: TLAST or the third beat ends a job, and after a third
+  // beat without TLAST the beats up to the next TLAST are discarded.
+  function bit load_stimulus();
+    int fd;
+    string line, word;
+    erf_job current;
+    int collected;
+    bit discarding;
+    int tlast;
+    bit [63:0] data;
+    current = null;
+    collected = 0;
+    discarding = 0;
+    if (open_file("stimulus.txt", fd) == 0) return 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      erf_case_item item;
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "apb") begin
+        int fields;
+        bit [31:0] err;
+        item = new();
+        item.kind = "apb";
+        err = 0;
+        fields = $sscanf(line, "apb %h %h %h", item.addr, item.data, err);
+        item.expect_error = fields == 3 && err[0];
+        items.push_back(item);
+      end else if (word == "job") begin
+        void'($sscanf(line, "job %d %h", tlast, data));
+        if (discarding) begin
+          current.beats.push_back(data);
+          current.lasts.push_back(tlast[0]);
+          if (tlast) begin
+            discarding = 0;
+            current = null;
+          end
+          continue;
+        end
+        if (current == null) begin
+          current = new();
+          current.tag = data[15:0];
+          collected = 0;
+          current.end_beat = -1;
+          item = new();
+          item.kind = "job";
+          item.job = current;
+          items.push_back(item);
+          case_jobs.push_back(current);
+        end
+        current.beats.push_back(data);
+        current.lasts.push_back(tlast[0]);
+        collected++;
+        if (tlast || collected == 3) begin
+          current.end_beat = collected - 1;
+          if (!tlast) discarding = 1;
+          else current = null;
+        end
+      end else if (word == "wait") begin
+        item = new();
+        item.kind = "wait";
+        void'($sscanf(line, "wait %d", item.count));
+        items.push_back(item);
+      end else begin
+        erf_log::error($sformatf("stimulus.txt: unknown line %s", line));
+      end
+    end
+    $fclose(fd);
+    if (current != null && !discarding) erf_log::error("stimulus.txt ends inside a job");
+    return 1;
+  endfunction
+
+  function bit load_expected();
+    int fd;
+    string line;
+    bit [63:0] word;
+    int index, number, start;
+    bit [63:0] addr_beat, offs_beat;
+    bit [47:0] page_addr;
+    bit [127:0] beat;
+    erf_job page_job;
+    int page_beat;
+    int read_start[$];
+    string kind;
+
+    if (open_file("expected_cpl.hex", fd) == 0) return 0;
+    while ($fgets(line, fd)) if ($sscanf(line, "%h", word) == 1) exp_records.push_back(word);
+    $fclose(fd);
+    total_completions = exp_records.size() / 4;
+    if (total_completions != case_jobs.size()) begin
+      erf_log::error($sformatf("%0d expected records for %0d jobs in the stimulus", total_completions, case_jobs.size()
+                     ));
+      return 0;
+    end
+    foreach (case_jobs[i]) begin
+      case_jobs[i].have_record = 1;
+      for (int b = 0; b < 4; b++) case_jobs[i].exp_record[b] = exp_records[4*i+b];
+      if (case_jobs[i].exp_record[0][15:0] != case_jobs[i].tag)
+        erf_log::error(
+            $sformatf(
+            "job %0d has tag 0x%04h, its expected record 0x%04h", i, case_jobs[i].tag, case_jobs[i].exp_record[0][15:0]
+            ));
+      case_jobs[i].check_desc = 1;
+    end
+
+    if (open_file("expected_reads.txt", fd) == 0) return 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%d %h %h", index, addr_beat, offs_beat) != 3) continue;
+      case_jobs[index].exp_addr.push_back(addr_beat);
+      case_jobs[index].exp_offs.push_back(offs_beat);
+    end
+    $fclose(fd);
+
+    if (open_file("expected_dram.txt", fd) == 0) return 0;
+    page_job = null;
+    while ($fgets(
+        line, fd
+    )) begin
+      string word_text;
+      if ($sscanf(line, "%s", word_text) != 1) continue;
+      if (word_text == "page") begin
+        void'($sscanf(line, "page %d %h", index, page_addr));
+        page_job = case_jobs[index];
+        page_job.have_page = 1;
+        page_job.exp_page = new[16 * env.z];
+        page_beat = 0;
+      end else if (page_job != null && $sscanf(line, "%h", beat) == 1) begin
+        for (int b = 0; b < 16; b++) page_job.exp_page[page_beat*16+b] = beat[8*b+:8];
+        page_beat++;
+      end
+    end
+    $fclose(fd);
+
+    // fault numbers count reads over the whole case in job order
+    start = 0;
+    foreach (case_jobs[i]) begin
+      read_start.push_back(start);
+      start += case_jobs[i].exp_addr.size();
+    end
+    if (open_file("faults.txt", fd) == 0) return 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      erf_injection inj;
+      int unit;
+      if ($sscanf(line, "%d %s", number, kind) != 2) continue;
+      unit = -1;
+      foreach (case_jobs[i])
+      if (number >= read_start[i] && number < read_start[i] + case_jobs[i].exp_addr.size()) unit = i;
+      if (unit < 0) begin
+        erf_log::error($sformatf("fault on read %0d belongs to no job", number));
+        continue;
+      end
+      inj = new();
+      inj.job_tag = case_jobs[unit].tag;
+      inj.job_read = number - read_start[unit] + 1;
+      if (kind == "short") begin
+        inj.resp  = ERF_RESP_SHORT;
+        inj.beats = env.rng.range(1, env.seq.page_beats - 1);
+      end else if (kind == "long") begin
+        inj.resp  = env.rng.chance(50) ? ERF_RESP_LONG : ERF_RESP_LONG_FAIL;
+        inj.beats = inj.resp == ERF_RESP_LONG ? env.rng.range(1, 8) : env.rng.range(2, env.seq.page_beats + 4);
+      end else if (kind == "fail") begin
+        inj.resp  = ERF_RESP_FAIL;
+        inj.beats = 1;
+      end else begin
+        erf_log::error($sformatf("faults.txt: unknown kind %s", kind));
+        continue;
+      end
+      env.seq.injections.push_back(inj);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  // A job waits for the jobs before it when the model's result could depend on their order.
+  function bit conflicts(erf_job job);
+    foreach (case_jobs[i]) begin
+      erf_job other = case_jobs[i];
+      if (other == job) break;
+      if (other.completions != 0 || other.expect_kind == ERF_EXPECT_NONE) continue;
+      if (other.beats.size() < 3 || job.beats.size() < 3) return 1;
+      if (other.chan() == job.chan() && other.die() == job.die() && other.plane() == job.plane()
+          && (other.block() == job.block() || other.ptype() == job.ptype()))
+        return 1;
+      if (other.dram_addr() == job.dram_addr()) return 1;
+    end
+    return 0;
+  endfunction
+
+  function int completed_of_first(int count);
+    int done = 0;
+    for (int i = 0; i < count && i < case_jobs.size(); i++) if (case_jobs[i].completions != 0) done++;
+    return done;
+  endfunction
+
+  task wait_first(int count, int limit);
+    int waited = 0;
+    while (completed_of_first(
+        count
+    ) < count && waited < limit) begin
+      @(posedge env.ctl.clk);
+      waited++;
+    end
+    if (completed_of_first(count) < count)
+      erf_log::error(
+          $sformatf(
+          "case %s: %0d of the first %0d jobs complete after %0d cycles", dir, completed_of_first(count), count, limit
+          ));
+  endtask
+
+  task run(int limit = 2_000_000);
+    int submitted = 0;
+    foreach (items[i]) begin
+      erf_case_item item = items[i];
+      if (item.kind == "apb") begin
+        // table writes must not meet running jobs
+        env.job_agent.wait_idle();
+        wait_first(submitted, limit);
+        env.apb.write(item.addr, item.data, item.expect_error);
+        if (item.addr >= 16'h0040 && item.addr < 16'h0080 && !item.expect_error)
+          env.seq.cap[(item.addr-16'h0040)/4] = int'(item.data[5:0]);
+      end else if (item.kind == "job") begin
+        if (serial) begin
+          env.job_agent.wait_idle();
+          wait_first(submitted, limit);
+        end else begin
+          int waited = 0;
+          while (conflicts(item.job) && waited++ < limit) @(posedge env.ctl.clk);
+        end
+        env.submit(item.job);
+        submitted++;
+      end else if (serial) begin
+        env.job_agent.wait_idle();
+        wait_first(item.count, limit);
+      end
+    end
+    env.job_agent.wait_idle();
+    wait_first(case_jobs.size(), limit);
+  endtask
+endclass

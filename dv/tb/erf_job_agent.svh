@@ -1,0 +1,207 @@
+// Job queue master and completion queue slave
+
+typedef enum int {
+  ERF_EXPECT_RECORD,   // every field from the model
+  ERF_EXPECT_OUTCOME,  // outcome and reason only (timing-dependent jobs)
+  ERF_EXPECT_NONE      // lost in a reset, no record may arrive
+} erf_expect_e;
+
+class erf_job;
+  bit [63:0] beats[$];
+  bit lasts[$];
+  bit [15:0] tag;
+  int index;
+  int end_beat = 2;  // the beat whose acceptance ends the job
+  longint accept_cycle = -1;
+  longint first_valid_cycle = -1;
+  longint stop_cycle = -1;  // abort or deadline cycle, for the completion bound
+  bit commit_seen;
+  int completions;
+  int reads_seen;
+  int responses_seen;
+  longint last_response_cycle = -1;
+  bit held;  // the sequencer holds this job's responses
+  bit no_bound;  // the test stalls the DRAM beyond what the bound assumes
+  erf_expect_e expect_kind = ERF_EXPECT_RECORD;
+  bit have_record;
+  bit [63:0] exp_record[4];
+  bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME
+  bit check_reason;
+  bit [3:0] exp_reason;
+  bit have_page;
+  byte unsigned exp_page[];
+  bit [63:0] exp_addr[$];  // expected descriptor beats, tags ignored
+  bit [63:0] exp_offs[$];
+  bit exp_used[int];
+  bit check_desc;
+  bit [63:0] got_record[4];
+
+  function bit [2:0] program_field();
+    return beats[0][18:16];
+  endfunction
+  function bit [3:0] chan();
+    return beats[0][23:20];
+  endfunction
+  function bit [2:0] die();
+    return beats[0][26:24];
+  endfunction
+  function bit plane();
+    return beats[0][28];
+  endfunction
+  function bit [1:0] ptype();
+    return beats[0][31:30];
+  endfunction
+  function bit [15:0] block();
+    return beats[0][47:32];
+  endfunction
+  function bit [11:0] wl();
+    return beats[0][59:48];
+  endfunction
+  function bit [31:0] deadline();
+    return beats.size() > 1 ? beats[1][31:0] : 32'd0;
+  endfunction
+  function bit [5:0] budget();
+    return beats.size() > 1 ? beats[1][37:32] : 6'd0;
+  endfunction
+  function bit [47:0] dram_addr();
+    return beats.size() > 2 ? beats[2][47:0] : 48'd0;
+  endfunction
+
+  // well-formed job from its fields
+  static function erf_job make(bit [15:0] tag, bit [2:0] prog, bit [3:0] chan, bit [2:0] die, bit plane,
+                               bit [1:0] ptype, bit [15:0] block, bit [11:0] wl, bit [31:0] deadline, bit [5:0] budget,
+                               bit [1:0] defect, bit [47:0] dram);
+    erf_job job = new();
+    bit [63:0] b0, b1, b2;
+    b0 = '0;
+    b0[15:0] = tag;
+    b0[18:16] = prog;
+    b0[23:20] = chan;
+    b0[26:24] = die;
+    b0[28] = plane;
+    b0[31:30] = ptype;
+    b0[47:32] = block;
+    b0[59:48] = wl;
+    b1 = '0;
+    b1[31:0] = deadline;
+    b1[37:32] = budget;
+    b1[41:40] = defect;
+    b2 = {16'd0, dram};
+    job.beats = '{b0, b1, b2};
+    job.lasts = '{1'b0, 1'b0, 1'b1};
+    job.tag = tag;
+    return job;
+  endfunction
+endclass
+
+class erf_job_agent;
+  virtual erf_axis_if #(64, 1) vif;
+  virtual erf_tb_ctl_if ctl;
+  erf_rng rng;
+  mailbox #(erf_job) queue;
+  int gap_percent = 20;
+  int sent;
+  bit busy;
+
+  function new(virtual erf_axis_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
+    this.vif = vif;
+    this.ctl = ctl;
+    this.rng = rng;
+    queue = new();
+  endfunction
+
+  function void idle();
+    vif.tvalid <= 1'b0;
+    vif.tlast  <= 1'b0;
+    vif.tdata  <= '0;
+    vif.tuser  <= '0;
+  endfunction
+
+  task run();
+    erf_job job;
+    idle();
+    forever begin
+      queue.get(job);
+      busy = 1;
+      for (int i = 0; i < job.beats.size(); i++) begin
+        bit done;
+        while (rng.chance(gap_percent)) @(posedge vif.clk);
+        vif.tvalid <= 1'b1;
+        vif.tdata  <= job.beats[i];
+        vif.tlast  <= job.lasts[i];
+        done = 0;
+        while (!done) begin
+          @(negedge vif.clk);
+          done = vif.tready === 1'b1 && !ctl.rst;
+          if (done && i == job.end_beat) job.accept_cycle = ctl.cycle;
+          @(posedge vif.clk);
+        end
+        idle();
+      end
+      sent++;
+      busy = 0;
+    end
+  endtask
+
+  task wait_idle();
+    while (busy || queue.num() != 0) @(posedge vif.clk);
+  endtask
+endclass
+
+class erf_cpl_record;
+  bit [63:0] beats[4];
+  longint    first_valid_cycle;
+  longint    end_cycle;
+endclass
+
+class erf_cpl_agent;
+  virtual erf_axis_if #(64, 1) vif;
+  virtual erf_tb_ctl_if ctl;
+  erf_rng rng;
+  mailbox #(erf_cpl_record) records;
+  int ready_percent = 100;
+  longint stall_until;  // TREADY stays low until this cycle
+  int received;
+
+  function new(virtual erf_axis_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
+    this.vif = vif;
+    this.ctl = ctl;
+    this.rng = rng;
+    records  = new();
+  endfunction
+
+  task run();
+    int beat;
+    longint first_valid;
+    erf_cpl_record record;
+    beat = 0;
+    first_valid = -1;
+    record = new();
+    vif.tready <= 1'b0;
+    forever begin
+      @(posedge vif.clk);
+      vif.tready <= ctl.cycle >= stall_until && rng.chance(ready_percent);
+      @(negedge vif.clk);
+      if (ctl.rst) begin
+        beat = 0;
+        first_valid = -1;
+      end else if (vif.tvalid === 1'b1) begin
+        if (beat == 0 && first_valid < 0) first_valid = ctl.cycle;
+        if (vif.tready === 1'b1) begin
+          record.beats[beat] = vif.tdata;
+          if (beat == 3) begin
+            record.first_valid_cycle = first_valid;
+            record.end_cycle = ctl.cycle;
+            records.put(record);
+            received++;
+            record = new();
+            beat = 0;
+            first_valid = -1;
+          end else begin
+            beat++;
+          end
+        end
+      end
+    end
+  endtask
+endclass

@@ -1,0 +1,259 @@
+// Completion, read and DRAM checks against the reference model's expectations
+
+class erf_scoreboard;
+  virtual erf_tb_ctl_if ctl;
+  erf_dram_model        dram;
+  int                   z;
+  int                   contexts;
+  erf_job               jobs[bit                [15:0]];
+  erf_job               order              [$];
+  int                   records;
+  int                   unexpected_records;
+  bit                   bound_checks                     = 1;  // cleared by tests that hold the queues back
+  int                   reads_unmatched;
+
+  function new(virtual erf_tb_ctl_if ctl, erf_dram_model dram, int z, int contexts);
+    this.ctl = ctl;
+    this.dram = dram;
+    this.z = z;
+    this.contexts = contexts;
+  endfunction
+
+  function void add_job(erf_job job);
+    if (jobs.exists(job.tag)) erf_log::error($sformatf("test reuses job tag 0x%04h", job.tag));
+    job.index = order.size();
+    jobs[job.tag] = job;
+    order.push_back(job);
+  endfunction
+
+  // jobs still expecting a record become lost when rst hits them
+  function void block_reset();
+    foreach (order[i]) begin
+      if (order[i].completions == 0 && order[i].expect_kind != ERF_EXPECT_NONE) begin
+        order[i].expect_kind = ERF_EXPECT_NONE;
+      end
+    end
+  endfunction
+
+  function int expected_records();
+    int count = 0;
+    foreach (order[i]) if (order[i].expect_kind != ERF_EXPECT_NONE) count++;
+    return count;
+  endfunction
+
+  function int outstanding_jobs();
+    int count = 0;
+    foreach (order[i]) if (order[i].expect_kind != ERF_EXPECT_NONE && order[i].completions == 0) count++;
+    return count;
+  endfunction
+
+  // A read belongs to the running job of its page, or for a neighbor read of the wordline below.
+  function erf_job match_read(erf_read read);
+    erf_job neighbor_of = null;
+    foreach (order[i]) begin
+      erf_job job = order[i];
+      if (job.accept_cycle < 0 || job.completions != 0 || job.expect_kind == ERF_EXPECT_NONE) continue;
+      if (job.chan() != read.chan || job.die() != read.die || job.plane() != read.plane || job.block() != read.block)
+        continue;
+      if (read.wl == job.wl() && (read.level_sense || read.ptype == job.ptype())) begin
+        for (int k = i + 1; k < order.size(); k++) begin
+          erf_job other = order[k];
+          if (other.accept_cycle >= 0 && other.completions == 0 && other.expect_kind != ERF_EXPECT_NONE
+              && other.beats[0][59:20] == job.beats[0][59:20])
+            erf_log::note($sformatf("read of a page that jobs 0x%04h and 0x%04h both run", job.tag, other.tag));
+        end
+        return job;
+      end
+      if (read.wl == job.wl() + 12'd1 && neighbor_of == null) neighbor_of = job;
+    end
+    return neighbor_of;
+  endfunction
+
+  function void read_issued(erf_read read);
+    erf_job job = match_read(read);
+    if (job == null) begin
+      reads_unmatched++;
+      erf_log::error($sformatf("read with no running job: %s", read.describe()));
+      return;
+    end
+    read.job = job;
+    job.reads_seen++;
+    read.job_read = job.reads_seen;
+    erf_log::check(job.reads_seen <= int'(job.budget()), $sformatf(
+                   "job 0x%04h issued read %0d over its budget of %0d", job.tag, job.reads_seen, job.budget()));
+    // the model's reads of one job form a multiset
+    if (job.check_desc) begin
+      int found = -1;
+      foreach (job.exp_addr[k]) begin
+        if (found < 0 && !job.exp_used[k] && read.addr_beat[63:6] == job.exp_addr[k][63:6]
+            && read.offs_beat[63:6] == job.exp_offs[k][63:6])
+          found = k;
+      end
+      if (found >= 0) job.exp_used[found] = 1;
+      else
+        erf_log::error($sformatf("job 0x%04h read %0d is not among the model's %0d reads: %s", job.tag, job.reads_seen,
+                                 job.exp_addr.size(), read.describe()));
+    end
+  endfunction
+
+  function void read_answered(erf_read read);
+    if (read.job != null && read.epoch >= 0) begin
+      read.job.responses_seen++;
+      read.job.last_response_cycle = ctl.cycle;
+    end
+  endfunction
+
+  function string field_diff(bit [63:0] got[4], bit [63:0] exp[4]);
+    string text = "";
+    if (got[0][15:0] != exp[0][15:0]) text = {text, $sformatf(" tag %0h/%0h", got[0][15:0], exp[0][15:0])};
+    if (got[0][18:16] != exp[0][18:16]) text = {text, $sformatf(" outcome %0d/%0d", got[0][18:16], exp[0][18:16])};
+    if (got[0][23:20] != exp[0][23:20]) text = {text, $sformatf(" reason %0d/%0d", got[0][23:20], exp[0][23:20])};
+    if (got[0][29:24] != exp[0][29:24]) text = {text, $sformatf(" reads %0d/%0d", got[0][29:24], exp[0][29:24])};
+    if (got[0][36:32] != exp[0][36:32]) text = {text, $sformatf(" iterations %0d/%0d", got[0][36:32], exp[0][36:32])};
+    if (got[0][37] != exp[0][37]) text = {text, $sformatf(" weight_valid %0d/%0d", got[0][37], exp[0][37])};
+    if (got[0][47:40] != exp[0][47:40]) text = {text, $sformatf(" steps %0d/%0d", got[0][47:40], exp[0][47:40])};
+    if (got[0][63:48] != exp[0][63:48]) text = {text, $sformatf(" weight %0d/%0d", got[0][63:48], exp[0][63:48])};
+    if (got[1][47:32] != exp[1][47:32]) text = {text, $sformatf(" c01 %0d/%0d", got[1][47:32], exp[1][47:32])};
+    if (got[1][63:48] != exp[1][63:48]) text = {text, $sformatf(" c10 %0d/%0d", got[1][63:48], exp[1][63:48])};
+    if (got[2][31:0] != exp[2][31:0]) text = {text, $sformatf(" offsets %08h/%08h", got[2][31:0], exp[2][31:0])};
+    if (got[2][35:32] != exp[2][35:32]) text = {text, $sformatf(" last_step %0d/%0d", got[2][35:32], exp[2][35:32])};
+    if (got[2][47:40] != exp[2][47:40]) text = {text, $sformatf(" decodes %0d/%0d", got[2][47:40], exp[2][47:40])};
+    if (got[2][55:48] != exp[2][55:48])
+      text = {text, $sformatf(" trace_count %0d/%0d", got[2][55:48], exp[2][55:48])};
+    if (got[3] != exp[3]) text = {text, $sformatf(" trace %016h/%016h", got[3], exp[3])};
+    return text;
+  endfunction
+
+  function bit committed(erf_job job);
+    return dram.page_awvalid_cycle.exists(job.dram_addr()) && job.accept_cycle >= 0 &&
+        dram.page_awvalid_cycle[job.dram_addr()] >= job.accept_cycle;
+  endfunction
+
+  function int completion_bound(erf_job job);
+    int bound = 256 + 24 * contexts;
+    if (committed(job)) bound += 2 * (z + 512);
+    return bound;
+  endfunction
+
+  function void record(erf_cpl_record rec);
+    bit [15:0] tag = rec.beats[0][15:0];
+    bit [2:0] outcome = rec.beats[0][18:16];
+    bit [3:0] reason = rec.beats[0][23:20];
+    int latency = int'(rec.beats[1][31:0]);
+    erf_job job;
+    records++;
+    if (!jobs.exists(tag)) begin
+      unexpected_records++;
+      erf_log::error($sformatf(
+                     "completion for unknown tag 0x%04h: %016h %016h %016h %016h",
+                     tag,
+                     rec.beats[0],
+                     rec.beats[1],
+                     rec.beats[2],
+                     rec.beats[3]
+                     ));
+      return;
+    end
+    job = jobs[tag];
+    job.completions++;
+    job.got_record = rec.beats;
+    job.first_valid_cycle = rec.first_valid_cycle;
+    erf_log::note($sformatf("completion tag 0x%04h outcome %0d reason %0d: %016h %016h %016h %016h", tag, outcome,
+                            reason, rec.beats[0], rec.beats[1], rec.beats[2], rec.beats[3]));
+    if (job.completions > 1) begin
+      erf_log::error($sformatf("job 0x%04h completed %0d times", tag, job.completions));
+      return;
+    end
+    if (job.expect_kind == ERF_EXPECT_NONE) begin
+      erf_log::error($sformatf("job 0x%04h was lost in a reset but completed", tag));
+      return;
+    end
+
+    // facts the testbench saw itself
+    if (job.accept_cycle >= 0)
+      erf_log::check(longint'(latency) == rec.first_valid_cycle - job.accept_cycle, $sformatf(
+                     "job 0x%04h latency field %0d, seen %0d", tag, latency, rec.first_valid_cycle - job.accept_cycle));
+    erf_log::check(int'(rec.beats[0][29:24]) == job.reads_seen, $sformatf(
+                   "job 0x%04h reports %0d reads, %0d descriptors seen", tag, rec.beats[0][29:24], job.reads_seen));
+    erf_log::check(rec.beats[0][29:24] <= job.budget() || outcome == 3'd4, $sformatf(
+                   "job 0x%04h reports %0d reads over its budget %0d", tag, rec.beats[0][29:24], job.budget()));
+    if (bound_checks && !job.no_bound && job.accept_cycle >= 0 && job.deadline() != 0)
+      erf_log::check(longint'(latency) <= longint'(job.deadline()) + completion_bound(job), $sformatf(
+                     "job 0x%04h latency %0d passes deadline %0d plus bound %0d",
+                     tag,
+                     latency,
+                     job.deadline(),
+                     completion_bound(
+                         job
+                     )
+                     ));
+    if (bound_checks && !job.no_bound && job.stop_cycle >= 0 && (outcome == 3'd5 || outcome == 3'd6))
+      erf_log::check(rec.first_valid_cycle - job.stop_cycle <= completion_bound(job), $sformatf(
+                     "job 0x%04h completed %0d cycles after its stop, bound %0d",
+                     tag,
+                     rec.first_valid_cycle - job.stop_cycle,
+                     completion_bound(
+                         job
+                     )
+                     ));
+
+    // model expectations
+    if (job.expect_kind == ERF_EXPECT_RECORD) begin
+      string diff;
+      if (!job.have_record) begin
+        erf_log::error($sformatf("job 0x%04h has no model record", tag));
+      end else begin
+        diff = field_diff(rec.beats, job.exp_record);
+        erf_log::check(diff == "", $sformatf("job 0x%04h record differs from the model (seen/model):%s", tag, diff));
+      end
+    end else begin
+      erf_log::check(job.outcome_mask[outcome], $sformatf(
+                     "job 0x%04h outcome %0d not among allowed 0x%02h", tag, outcome, job.outcome_mask));
+      if (job.check_reason)
+        erf_log::check(reason == job.exp_reason, $sformatf(
+                       "job 0x%04h reason %0d, expected %0d", tag, reason, job.exp_reason));
+    end
+    check_page(job, outcome);
+  endfunction
+
+  function void check_page(erf_job job, bit [2:0] outcome);
+    bit [47:0] addr = job.dram_addr();
+    int writes = dram.writes_since(addr, job.accept_cycle);
+    if (outcome == 3'd0 || outcome == 3'd1) begin
+      byte unsigned page[];
+      bit [31:0] crc;
+      erf_log::check(writes == 1, $sformatf("job 0x%04h succeeded with %0d page writes", job.tag, writes));
+      dram.read_page(addr, page);
+      crc = erf_crc32c(page, page.size() - 4);
+      erf_log::check(crc == {page[page.size()-1], page[page.size()-2], page[page.size()-3], page[page.size()-4]},
+                     $sformatf("job 0x%04h succeeded but its DRAM page has a bad CRC", job.tag));
+      if (job.have_page) begin
+        int wrong = 0;
+        int first = -1;
+        foreach (page[i])
+        if (page[i] != job.exp_page[i]) begin
+          wrong++;
+          if (first < 0) first = i;
+        end
+        erf_log::check(wrong == 0, $sformatf(
+                       "job 0x%04h DRAM page differs from the model in %0d bytes, first %0d", job.tag, wrong, first));
+      end
+    end else if (outcome == 3'd7) begin
+      erf_log::check(writes == 1 && dram.error_pages.exists(addr), $sformatf(
+                     "job 0x%04h DRAM error with %0d writes to a page that answers OKAY", job.tag, writes));
+    end else if (outcome != 3'd4) begin
+      erf_log::check(writes == 0, $sformatf("job 0x%04h outcome %0d but its page was written", job.tag, outcome));
+      erf_log::check(!committed(job), $sformatf(
+                     "job 0x%04h outcome %0d after its write address was issued", job.tag, outcome));
+    end
+  endfunction
+
+  function void final_check();
+    foreach (order[i]) begin
+      erf_job job = order[i];
+      if (job.expect_kind != ERF_EXPECT_NONE)
+        erf_log::check(job.completions == 1, $sformatf(
+                       "job 0x%04h completed %0d times, expected once", job.tag, job.completions));
+    end
+  endfunction
+endclass

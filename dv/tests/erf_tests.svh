@@ -1,0 +1,601 @@
+// Top-level tests, chosen with +TEST=name
+
+class erf_tests;
+  erf_env env;
+
+  function new(erf_env env);
+    this.env = env;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "registers": registers();
+      "stray_response": stray_response();
+      "case": model_case();
+      "table_rules": table_rules();
+      "dram_error_cap": dram_error_cap();
+      "dr4_abort_phases": abort_phases();
+      "dr4_deadline_phases": deadline_phases();
+      "dr12_deadlines_at_once": deadlines_at_once();
+      "dr6_reset_quarantine": reset_quarantine();
+      "reset_write_guard": reset_write_guard();
+      default: erf_log::error($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
+  erf_case base;
+  int next_tag = 16'h1000;
+  bit [47:0] next_dram = 48'h4000_0000;
+
+  // Loads a case's tables and dies but leaves its jobs to the test
+  function bit load_base();
+    base = new(env, env.case_dir);
+    return base.load();
+  endfunction
+
+  task play_base_setup();
+    foreach (base.items[i]) begin
+      if (base.items[i].kind == "job") break;
+      if (base.items[i].kind == "apb")
+        env.apb.write(base.items[i].addr, base.items[i].data, base.items[i].expect_error);
+    end
+  endtask
+
+  // A job of the base case again, under a new tag, deadline and DRAM page. The model's record still
+  // holds, because neither field enters it.
+  function erf_job clone(int unit, bit [31:0] deadline = 0);
+    erf_job source = base.case_jobs[unit];
+    erf_job job = new();
+    job.beats = source.beats;
+    job.lasts = source.lasts;
+    job.beats[0][15:0] = 16'(next_tag);
+    if (deadline != 0) job.beats[1][31:0] = deadline;
+    job.beats[2][47:0] = next_dram;
+    job.tag = 16'(next_tag);
+    job.have_record = source.have_record;
+    job.exp_record = source.exp_record;
+    job.exp_record[0][15:0] = job.tag;
+    job.have_page = source.have_page;
+    job.exp_page = source.exp_page;
+    job.exp_addr = source.exp_addr;
+    job.exp_offs = source.exp_offs;
+    job.check_desc = 1;
+    next_tag++;
+    next_dram += 48'h10_0000;
+    return job;
+  endfunction
+
+  function void expect_outcome(erf_job job, bit [2:0] outcome);
+    job.expect_kind  = ERF_EXPECT_OUTCOME;
+    job.outcome_mask = 8'(1 << outcome);
+    job.check_reason = 1;
+    job.exp_reason   = 4'd0;
+  endfunction
+
+  task wait_until_reads(erf_job job, int count, int limit = 200000);
+    int waited = 0;
+    while (job.reads_seen < count && waited++ < limit) @(posedge env.ctl.clk);
+    if (job.reads_seen < count) erf_log::error($sformatf("job 0x%04h issued no read", job.tag));
+  endtask
+
+  task wait_until_answered(erf_job job, int limit = 200000);
+    int waited = 0;
+    while (job.responses_seen == 0 && waited++ < limit) @(posedge env.ctl.clk);
+    if (job.responses_seen == 0) erf_log::error($sformatf("job 0x%04h got no response", job.tag));
+  endtask
+
+  task wait_until_done(erf_job job, int limit = 400000);
+    int waited = 0;
+    while (job.completions == 0 && waited++ < limit) @(posedge env.ctl.clk);
+    if (job.completions == 0) erf_log::error($sformatf("job 0x%04h did not complete", job.tag));
+  endtask
+
+  task wait_until_awvalid(erf_job job, int limit = 400000);
+    int waited = 0;
+    while (!env.sb.committed(job) && waited++ < limit) @(posedge env.ctl.clk);
+    if (!env.sb.committed(job)) erf_log::error($sformatf("job 0x%04h never issued its write address", job.tag));
+  endtask
+
+  // abort whose cycle is the end of its APB write
+  task abort_job(erf_job job);
+    env.abort(job.tag);
+    job.stop_cycle = env.ctl.cycle;
+  endtask
+
+  task check_err_cause(bit [31:0] expected, string what);
+    env.apb.read_check(16'h0014, expected, 32'h3F, what);
+  endtask
+
+  // Abort in every phase the ports can reach: reads outstanding, queued for the decoder, decoding,
+  // waiting for the writer, after the write address and after the completion.
+  task abort_phases();
+    erf_job outstanding, long_decode, queued, decoding, first_write, waiting, late;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.cpl_agent.ready_percent = 100;
+    env.sb.bound_checks = 1;
+
+    // reads outstanding, then the late response must leave no trace
+    outstanding = clone(0);
+    outstanding.held = 1;
+    expect_outcome(outstanding, 3'd6);
+    env.submit(outstanding);
+    wait_until_reads(outstanding, 1);
+    env.cycles(20);
+    abort_job(outstanding);
+    wait_until_done(outstanding);
+    outstanding.held = 0;
+    env.cycles(300);
+    check_err_cause(32'h0, "after the response of an aborted read");
+
+    // queued behind a long decode, then the long decode itself
+    long_decode = clone(3);
+    env.submit(long_decode);
+    wait_until_answered(long_decode);
+    env.cycles(100);
+    queued = clone(0);
+    expect_outcome(queued, 3'd6);
+    env.submit(queued);
+    wait_until_answered(queued);
+    env.cycles(30);
+    abort_job(queued);
+    wait_until_done(queued);
+    wait_until_done(long_decode);
+    decoding = clone(3);
+    expect_outcome(decoding, 3'd6);
+    env.submit(decoding);
+    wait_until_answered(decoding);
+    env.cycles(1500);
+    abort_job(decoding);
+    wait_until_done(decoding);
+
+    // the writer stalls on its address, so the next page waits before its commit point
+    env.dram.hold_aw = 1;
+    first_write = clone(1);
+    first_write.no_bound = 1;
+    env.submit(first_write);
+    wait_until_awvalid(first_write);
+    waiting = clone(2);
+    expect_outcome(waiting, 3'd6);
+    env.submit(waiting);
+    wait_until_answered(waiting);
+    env.cycles(3000);
+    erf_log::check(!env.sb.committed(waiting), "second page issued its address while the first was stalled");
+    abort_job(waiting);
+    wait_until_done(waiting);
+    abort_job(first_write);
+    first_write.stop_cycle = -1;
+    env.cycles(200);
+    env.dram.hold_aw = 0;
+    wait_until_done(first_write);
+
+    // after the completion the abort has no effect
+    late = clone(4);
+    env.submit(late);
+    wait_until_done(late);
+    abort_job(late);
+    late.stop_cycle = -1;
+    env.cycles(500);
+    check_err_cause(32'h0, "at the end");
+  endtask
+
+  // The same phases reached by deadlines instead of aborts
+  task deadline_phases();
+    erf_job outstanding, long_decode, queued, decoding, first_write, waiting;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.cpl_agent.ready_percent = 100;
+    env.sb.bound_checks = 1;
+
+    // a deadline of one cycle
+    outstanding = clone(0, 1);
+    expect_outcome(outstanding, 3'd5);
+    env.submit(outstanding);
+    env.job_agent.wait_idle();
+    outstanding.stop_cycle = outstanding.accept_cycle + 1;
+    wait_until_done(outstanding);
+    env.cycles(600);
+
+    outstanding = clone(0, 3000);
+    outstanding.held = 1;
+    expect_outcome(outstanding, 3'd5);
+    env.submit(outstanding);
+    wait_until_reads(outstanding, 1);
+    outstanding.stop_cycle = outstanding.accept_cycle + 3000;
+    wait_until_done(outstanding);
+    outstanding.held = 0;
+    env.cycles(300);
+    check_err_cause(32'h0, "after the response of a timed-out read");
+
+    long_decode = clone(3);
+    env.submit(long_decode);
+    wait_until_answered(long_decode);
+    env.cycles(100);
+    queued = clone(0, 2500);
+    queued.held = 1;
+    expect_outcome(queued, 3'd5);
+    env.submit(queued);
+    wait_until_reads(queued, 1);
+    queued.stop_cycle = queued.accept_cycle + 2500;
+    while (env.ctl.cycle < queued.stop_cycle - 600) @(posedge env.ctl.clk);
+    queued.held = 0;
+    wait_until_done(queued);
+    wait_until_done(long_decode);
+
+    decoding = clone(3, 6000);
+    decoding.held = 1;
+    expect_outcome(decoding, 3'd5);
+    env.submit(decoding);
+    wait_until_reads(decoding, 1);
+    decoding.stop_cycle = decoding.accept_cycle + 6000;
+    while (env.ctl.cycle < decoding.stop_cycle - 1500) @(posedge env.ctl.clk);
+    decoding.held = 0;
+    wait_until_done(decoding);
+
+    // a page waiting for the stalled writer times out, the committed one completes as corrected
+    env.dram.hold_aw = 1;
+    first_write = clone(1, 9000);
+    first_write.no_bound = 1;
+    env.submit(first_write);
+    wait_until_awvalid(first_write);
+    waiting = clone(2, 12000);
+    expect_outcome(waiting, 3'd5);
+    env.submit(waiting);
+    wait_until_reads(waiting, 1);
+    waiting.stop_cycle = waiting.accept_cycle + 12000;
+    wait_until_done(waiting);
+    erf_log::check(first_write.completions == 0, "committed page completed while its address was stalled");
+    env.dram.hold_aw = 0;
+    wait_until_done(first_write);
+    check_err_cause(32'h0, "at the end");
+  endtask
+
+  // Every context's deadline expires within a few cycles of the others, with the reads held.
+  task deadlines_at_once();
+    erf_job jobs[$];
+    int deadline = 20000;
+    if (!load_base()) return;
+    play_base_setup();
+    env.cpl_agent.ready_percent = 100;
+    env.dram.wready_percent = 100;
+    env.job_agent.gap_percent = 0;
+    env.sb.bound_checks = 1;
+    for (int i = 0; i < env.contexts; i++) begin
+      erf_job job = clone(0, 32'(deadline - 3 * i));
+      job.beats[0][59:48] = 12'(100 + i);
+      job.check_desc = 0;
+      job.held = 1;
+      expect_outcome(job, 3'd5);
+      jobs.push_back(job);
+      env.submit(job);
+    end
+    env.job_agent.wait_idle();
+    foreach (jobs[i]) jobs[i].stop_cycle = jobs[i].accept_cycle + longint'(jobs[i].deadline());
+    foreach (jobs[i]) wait_until_done(jobs[i]);
+    foreach (jobs[i]) jobs[i].held = 0;
+    env.cycles(2000);
+  endtask
+
+  // Reset with reads outstanding. The first cycle after it carries an APB access, a job beat and a
+  // stale response. Stale responses are dropped and counted, and a new job reads correct data.
+  task reset_quarantine();
+    erf_job old_jobs[$];
+    erf_job unloaded, fresh;
+    bit [31:0] status;
+    if (!load_base()) return;
+    play_base_setup();
+    env.job_agent.gap_percent = 0;
+    for (int i = 0; i < 3; i++) begin
+      erf_job job = clone(i);
+      job.held = 1;
+      old_jobs.push_back(job);
+      env.submit(job);
+    end
+    foreach (old_jobs[i]) wait_until_reads(old_jobs[i], 1);
+    env.cycles(env.seq.latency_max + 10);
+
+    // the sequencer starts a response inside the reset and holds its first beat through it
+    fork
+      env.reset(1'b0, 8);
+      begin
+        env.cycles(2);
+        old_jobs[0].held = 0;
+      end
+    join
+    unloaded = clone(0);
+    expect_outcome(unloaded, 3'd4);
+    unloaded.exp_reason = 4'd8;
+    env.submit(unloaded);
+    env.apb.read(16'h0010, status);
+    erf_log::check(status[1] == 1'b1, $sformatf("STATUS 0x%08h lacks QUARANTINE after rst", status));
+    wait_until_done(unloaded);
+    old_jobs[1].held = 0;
+    env.cycles(400);
+    check_err_cause(32'h11, "after stale responses and the unloaded job");
+
+    // tables survive rst, only the valid bits and ENABLE need setting again
+    env.apb.write(16'h000C, 32'h1F);
+    env.enable(1'b1);
+    fresh = clone(0);
+    env.submit(fresh);
+    wait_until_reads(fresh, 1);
+    old_jobs[2].held = 0;
+    wait_until_done(fresh);
+    env.apb.write(16'h0014, 32'h3F);
+    env.apb.write(16'h0024, 32'h1);
+    env.apb.read(16'h0010, status);
+    erf_log::check(status[1] == 1'b0, $sformatf("STATUS 0x%08h still shows QUARANTINE after QUAR_CLEAR", status));
+    erf_log::check(env.seq.stale_responses == 3, $sformatf(
+                   "%0d responses crossed the reset, expected 3", env.seq.stale_responses));
+  endtask
+
+  // Reset in the middle of a DRAM burst, then in the middle of a write response
+  task reset_write_guard();
+    erf_job cut, fresh, second_cut, last;
+    bit [31:0] status;
+    int owed;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.dram.w_hold_after = 5;
+    cut = clone(0);
+    env.submit(cut);
+    while (env.dram.open_bursts.size() == 0 || env.dram.open_bursts[0].beats < 5) @(posedge env.ctl.clk);
+    env.cycles(10);
+    owed = env.z - env.dram.open_bursts[0].beats;
+    env.reset(1'b0, 6);
+    env.apb.read(16'h0010, status);
+    erf_log::check(status[2] == 1'b1, $sformatf("STATUS 0x%08h lacks GUARD with beats owed", status));
+    env.apb.write(16'h0024, 32'h1);
+    env.apb.write(16'h000C, 32'h1F);
+    env.enable(1'b1);
+    fresh = clone(1);
+    env.submit(fresh);
+    env.cycles(200);
+    env.dram.w_hold_after = -1;
+    wait_until_done(fresh);
+    erf_log::check(env.dram.guard_beats == owed, $sformatf(
+                   "%0d beats with zero strobes after rst, %0d owed", env.dram.guard_beats, owed));
+    erf_log::check(env.dram.guard_responses == 1, $sformatf(
+                   "%0d write responses consumed after rst, expected 1", env.dram.guard_responses));
+    env.apb.read(16'h0010, status);
+    erf_log::check(status[2] == 1'b0, $sformatf("STATUS 0x%08h still shows GUARD", status));
+
+    // burst complete, response still owed
+    env.dram.hold_b = 1;
+    second_cut = clone(2);
+    env.submit(second_cut);
+    while (!env.sb.committed(
+        second_cut
+    ) || env.dram.open_bursts.size() != 0 || env.dram.b_due.size() == 0)
+      @(posedge env.ctl.clk);
+    env.cycles(20);
+    env.reset(1'b0, 6);
+    env.apb.write(16'h0024, 32'h1);
+    env.apb.write(16'h000C, 32'h1F);
+    env.enable(1'b1);
+    last = clone(4);
+    env.submit(last);
+    env.cycles(300);
+    env.dram.hold_b = 0;
+    wait_until_done(last);
+    erf_log::check(env.dram.guard_responses == 2, $sformatf(
+                   "%0d write responses consumed after the resets, expected 2", env.dram.guard_responses));
+  endtask
+
+  // Expected read-back of a table word from the word last written
+  function bit [31:0] readback(bit [15:0] addr, bit [31:0] data);
+    if (addr >= 16'h0A00 && addr < 16'h0B00) begin
+      bit [31:0] value;
+      for (int b = 0; b < 4; b++) value[8*b+:8] = {{3{data[8*b+4]}}, data[8*b+:5]};
+      return value;
+    end
+    if (addr >= 16'h2000 && addr < 16'h3000) return data & 32'h1_FFFF;
+    if (addr >= 16'h3000 && addr < 16'h4000) return data & 32'h3F;
+    return data;
+  endfunction
+
+  // Table load and read-back, the step and code-table write checks, and tables surviving rst
+  task table_rules();
+    bit [31:0] written[bit [15:0]];
+    bit [31:0] value;
+    bit [15:0] step_lo, step_hi, code_addr;
+    if (!load_base()) return;
+    play_base_setup();
+    foreach (base.items[i]) begin
+      if (base.items[i].kind != "apb" || base.items[i].expect_error) continue;
+      if (base.items[i].addr >= 16'h0400) written[base.items[i].addr] = base.items[i].data;
+    end
+    env.apb.read_check(16'h000C, 32'h1F, 32'hFF, "TABLE_VALID after the load");
+    env.apb.read_check(16'h0008, 32'h1, '1, "CTRL after the load");
+    foreach (written[addr]) env.apb.read_check(addr, readback(addr, written[addr]), '1, "table word");
+
+    // step words are checked as each half is written; program 7 step 15 is first set to a known word
+    step_lo = 16'h0400 + 16'(((7 * 16 + 15) * 2) * 4);
+    step_hi = step_lo + 16'd4;
+    env.apb.write(step_hi, 32'h0);
+    env.apb.write(step_lo, 32'h0);
+    env.apb.write(step_lo, 32'h0000_0007, 1'b1);  // opcode 7
+    env.apb.write(step_lo, 32'h0000_0B11, 1'b1);  // failure target 17
+    env.apb.write(step_lo, 32'h0000_0101, 1'b1);  // hard retry, iteration limit 0
+    env.apb.write(step_lo, 32'h0000_3F01, 1'b1);  // iteration limit 31
+    env.apb.write(step_lo, 32'h2000_0B01, 1'b1);  // reserved bit 29
+    env.apb.read_check(step_lo, 32'h0, '1, "refused step half");
+    env.apb.write(step_lo, 32'h0000_0B01 | (32'd16 << 4));  // hard retry, end target, 5 iterations
+    env.apb.write(step_hi, 32'h8000_0000, 1'b1);  // reserved bit 63
+    env.apb.write(step_hi, 32'h0010_0000, 1'b1);  // reserved bit 52
+    env.apb.read_check(step_lo, 32'h0000_0B01 | (32'd16 << 4), '1, "accepted step half");
+    env.apb.read_check(step_hi, 32'h0, '1, "step half after refused writes");
+
+    // the code table refuses writes while enabled, and any write clears its valid bit
+    code_addr = 16'h2000 + 16'd4 * 16'd5;
+    env.apb.write(code_addr, written[code_addr], 1'b1);
+    env.apb.read_check(16'h000C, 32'h1F, 32'hFF, "TABLE_VALID after a refused code write");
+    env.enable(1'b0);
+    env.apb.write(code_addr, 32'd144, 1'b1);  // block column 144
+    env.apb.write(code_addr, 32'(env.z) << 8, 1'b1);  // shift of CIRC
+    env.apb.write(code_addr, written[code_addr] | 32'h1_0000, 1'b1);  // last-in-layer on index 5
+    env.apb.write(code_addr, written[code_addr] | 32'h2_0000, 1'b1);  // reserved bit
+    env.apb.write(16'h2000 + 16'd4 * 16'd35, written[16'h2000+16'd4*16'd35] & 32'hFFFF, 1'b1);
+    env.apb.write(16'h3000, 32'd36, 1'b1);  // pass-2 position 36
+    env.apb.read_check(code_addr, readback(code_addr, written[code_addr]), '1, "refused code word");
+    env.apb.write(code_addr, written[code_addr]);
+    env.apb.read_check(16'h000C, 32'h1E, 32'hFF, "TABLE_VALID after a code write");
+
+    // unmapped table addresses
+    env.apb.read(16'h0A60, value, 1'b1);
+    env.apb.read(16'h2900, value, 1'b1);
+
+    // contents survive rst, the valid bits and ENABLE do not
+    env.apb.write(16'h000C, 32'h1F);
+    env.enable(1'b1);
+    env.reset(1'b0, 6);
+    env.apb.read_check(16'h000C, 32'h0, '1, "TABLE_VALID after rst");
+    env.apb.read_check(16'h0008, 32'h0, '1, "CTRL after rst");
+    foreach (written[addr]) env.apb.read_check(addr, readback(addr, written[addr]), '1, "table word after rst");
+    env.apb.write(16'h0024, 32'h1);
+  endtask
+
+  // SLVERR and DECERR write responses end the job as DRAM error, and CAP at 0 holds a channel's reads.
+  task dram_error_cap();
+    erf_job slverr, decerr, blocked;
+    if (!load_base()) return;
+    play_base_setup();
+    env.apb.write(16'h0018, 32'h20);
+    slverr = clone(0);
+    expect_outcome(slverr, 3'd7);
+    env.dram.error_pages[slverr.dram_addr()] = 2'b10;
+    env.submit(slverr);
+    wait_until_done(slverr);
+    check_err_cause(32'h20, "after SLVERR");
+    erf_log::check(env.irq_level(), "irq low with DRAM set and unmasked");
+    env.apb.write(16'h0014, 32'h20);
+    decerr = clone(1);
+    expect_outcome(decerr, 3'd7);
+    env.dram.error_pages[decerr.dram_addr()] = 2'b11;
+    env.submit(decerr);
+    wait_until_done(decerr);
+    check_err_cause(32'h20, "after DECERR");
+    env.apb.write(16'h0014, 32'h20);
+    env.apb.write(16'h0018, 32'h0);
+
+    env.set_cap(2, 0);
+    blocked = clone(2);
+    env.submit(blocked);
+    env.cycles(3000);
+    erf_log::check(blocked.reads_seen == 0, "read issued on a channel whose CAP is 0");
+    env.set_cap(2, 4);
+    wait_until_done(blocked);
+  endtask
+
+  // Every job of a model case, pipelined where the model's result cannot depend on order
+  task model_case();
+    erf_case test_case = new(env, env.case_dir);
+    if (!test_case.load()) return;
+    test_case.run();
+    check_quiet(test_case);
+  endtask
+
+  // After a case the engine is idle and ERR_CAUSE holds exactly the causes the case provoked.
+  task check_quiet(erf_case test_case);
+    bit [31:0] status, cause, expected, unsure;
+    int waited = 0;
+    do begin
+      env.apb.read(16'h0010, status);
+    end while (status != 32'h1 && waited++ < 200);
+    erf_log::check(status == 32'h1, $sformatf("STATUS 0x%08h after every job completed, expected IDLE alone", status));
+    expected = 0;
+    unsure = 0;
+    if (env.seq.sent_kinds.exists(ERF_RESP_SHORT)) expected[1] = 1;
+    if (env.seq.sent_kinds.exists(ERF_RESP_LONG) || env.seq.sent_kinds.exists(ERF_RESP_LONG_FAIL)) expected[2] = 1;
+    if (env.seq.sent_kinds.exists(ERF_RESP_FAIL)) expected[3] = 1;
+    // a long packet that starts with fail status may also count as a fail status
+    if (env.seq.sent_kinds.exists(ERF_RESP_LONG_FAIL)) unsure[3] = 1;
+    foreach (test_case.case_jobs[i]) if (test_case.case_jobs[i].exp_record[0][18:16] == 3'd4) expected[4] = 1;
+    env.apb.read(16'h0014, cause);
+    erf_log::check((cause & ~unsure) == (expected & ~unsure),
+                   $sformatf("ERR_CAUSE 0x%02h after the case, expected 0x%02h (bits 0x%02h either way)", cause,
+                             expected, unsure));
+  endtask
+
+  // Reset values, reserved bits, PSLVERR cases and the cycle counter
+  task registers();
+    bit [31:0] config_value;
+    bit [31:0] first, second;
+    config_value = 32'(env.z) | (32'(env.contexts) << 10) | (32'(env.soft_bits) << 16) | (32'(env.stripe_max) << 18);
+    env.apb.read_check(16'h0000, 32'h4552_4601, '1, "ID");
+    env.apb.read_check(16'h0004, config_value, '1, "CONFIG");
+    env.apb.read_check(16'h0008, 32'h0, '1, "CTRL");
+    env.apb.read_check(16'h000C, 32'h0, '1, "TABLE_VALID");
+    env.apb.read_check(16'h0010, 32'h1, '1, "STATUS");
+    env.apb.read_check(16'h0014, 32'h0, '1, "ERR_CAUSE");
+    env.apb.read_check(16'h0018, 32'h0, '1, "ERR_MASK");
+    env.apb.read_check(16'h001C, 32'h0, '1, "ABORT");
+    env.apb.read_check(16'h0020, 32'h1_0000, '1, "QUARANTINE");
+    env.apb.read_check(16'h0024, 32'h0, '1, "QUAR_CLEAR");
+    env.apb.read_check(16'h0028, 32'h200, '1, "ERASED_LIMIT");
+    env.apb.read_check(16'h002C, 32'h200, '1, "ZERO_LIMIT");
+    env.apb.read_check(16'h0030, 32'hFFFF, '1, "SYND_LIMIT");
+    env.apb.read_check(16'h0034, 32'h1, '1, "DEC_OFFSET");
+    env.apb.read_check(16'h0038, 32'h0, '1, "FLAT_LIMIT");
+    for (int c = 0; c < 16; c++) env.apb.read_check(16'h0040 + 16'(4 * c), 32'h4, '1, $sformatf("CAP[%0d]", c));
+
+    // reserved bits read as zero
+    env.apb.write(16'h0018, 32'hFFFF_FFFF);
+    env.apb.read_check(16'h0018, 32'h3F, '1, "ERR_MASK reserved bits");
+    env.apb.write(16'h0018, 32'h0);
+    env.apb.write(16'h0020, 32'hFFFF_FFFF);
+    env.apb.read_check(16'h0020, 32'hFF_FFFF, '1, "QUARANTINE reserved bits");
+    env.apb.write(16'h0020, 32'h1_0000);
+    env.apb.write(16'h0034, 32'hFFFF_FFFF);
+    env.apb.read_check(16'h0034, 32'h3, '1, "DEC_OFFSET reserved bits");
+    env.apb.write(16'h0034, 32'h1);
+    env.apb.write(16'h0040, 32'hFFFF_FFFF);
+    env.apb.read_check(16'h0040, 32'h3F, '1, "CAP reserved bits");
+    env.apb.write(16'h0040, 32'h4);
+    env.apb.write(16'h0028, 32'hFFFF_1234);
+    env.apb.read_check(16'h0028, 32'h1234, '1, "ERASED_LIMIT reserved bits");
+    env.apb.write(16'h0028, 32'h200);
+
+    // PSLVERR
+    env.apb.write(16'h0000, 32'h0, 1'b1);
+    env.apb.write(16'h0004, 32'h0, 1'b1);
+    env.apb.write(16'h0010, 32'h0, 1'b1);
+    env.apb.write(16'h003C, 32'h0, 1'b1);
+    env.apb.read(16'h0080, first, 1'b1);
+    env.apb.read(16'h03FC, first, 1'b1);
+    env.apb.write(16'h0084, 32'h0, 1'b1);
+    env.apb.write_strobe(16'h0018, 32'h3F, 4'h7, 1'b1);
+    env.apb.read_check(16'h0018, 32'h0, '1, "ERR_MASK after a refused partial write");
+    env.apb.write_strobe(16'h0008, 32'h1, 4'h0, 1'b1);
+    env.apb.read_check(16'h0008, 32'h0, '1, "CTRL after a refused partial write");
+
+    // cycle counter runs
+    env.apb.read(16'h003C, first);
+    env.cycles(50);
+    env.apb.read(16'h003C, second);
+    erf_log::check(second - first >= 50 && second - first < 70, $sformatf(
+                   "CYCLE moved by %0d over about 55 cycles", second - first));
+
+    // a job while unloaded is a bad job
+  endtask
+
+  // A response on a tag that no read holds is dropped and sets STALE_TAG, which drives irq when unmasked.
+  task stray_response();
+    bit [31:0] cause;
+    env.seq.inject_stray(6'd17, env.seq.page_beats);
+    env.cycles(env.seq.page_beats + 40);
+    env.apb.read_check(16'h0014, 32'h1, '1, "ERR_CAUSE after a stray response");
+    erf_log::check(env.irq_level() == 1'b0, "irq high with ERR_MASK clear");
+    env.apb.write(16'h0018, 32'h1);
+    env.cycles(2);
+    erf_log::check(env.irq_level() == 1'b1, "irq low with STALE_TAG set and unmasked");
+    env.apb.write(16'h0014, 32'h1);
+    env.apb.read_check(16'h0014, 32'h0, '1, "ERR_CAUSE after write-one-to-clear");
+    env.cycles(2);
+    erf_log::check(env.irq_level() == 1'b0, "irq high after ERR_CAUSE was cleared");
+    env.apb.write(16'h0018, 32'h0);
+  endtask
+endclass

@@ -1,0 +1,56 @@
+# Top-level tests. Each reads the reference model's output for its case, which top-cases writes first.
+
+TOP_FILES := rtl/erf.f dv/sva/units.f dv/tb/erf_tb.f
+TOP_CASES := build/top_cases
+
+# $(1) test name, $(2) plusargs, $(3) seeds, $(4) parameters
+define top_test
+TOP_TESTS += $(1)
+$(1)_FILES := $$(TOP_FILES)
+$(1)_TOP := erf_tb_top
+$(1)_DUT := erf_top
+$(1)_SEEDS := $(3)
+$(1)_PLUSARGS := $(2)
+$(1)_PARAMS := $(4)
+$(1)_TIMEOUT := 900
+endef
+
+$(eval $(call top_test,top_registers,TEST=registers,1 2,))
+$(eval $(call top_test,top_table_rules,TEST=table_rules CASE_DIR=$(TOP_CASES)/timing_base,1,))
+$(eval $(call top_test,top_dram_error_cap,TEST=dram_error_cap CASE_DIR=$(TOP_CASES)/timing_base,1,))
+$(eval $(call top_test,top_stray_response,TEST=stray_response,1,))
+$(eval $(call top_test,top_hard_offset_set,TEST=case CASE_DIR=$(TOP_CASES)/hard_offset_set,1 2,))
+$(eval $(call top_test,top_hard_adaptive,TEST=case CASE_DIR=$(TOP_CASES)/hard_adaptive,1 2,))
+$(eval $(call top_test,top_program_exhausted,TEST=case CASE_DIR=$(TOP_CASES)/program_exhausted,1,))
+$(eval $(call top_test,top_erased_page,TEST=case CASE_DIR=$(TOP_CASES)/erased_page,1,))
+$(eval $(call top_test,top_dead_die,TEST=case CASE_DIR=$(TOP_CASES)/dead_die,1 2,))
+$(eval $(call top_test,top_dr8_budget,TEST=case CASE_DIR=$(TOP_CASES)/budget,1 2,))
+$(eval $(call top_test,top_packet_errors,TEST=case CASE_DIR=$(TOP_CASES)/packet_errors,1 2 3,))
+$(eval $(call top_test,top_read_disturb,TEST=case CASE_DIR=$(TOP_CASES)/read_disturb,1,))
+$(eval $(call top_test,top_bad_jobs,TEST=case CASE_DIR=$(TOP_CASES)/bad_jobs,1 2,))
+$(eval $(call top_test,top_many_jobs,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=32))
+$(eval $(call top_test,top_many_jobs_x4,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=4))
+$(eval $(call top_test,top_cpl_stall,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs CPL_STALL=60000,1,))
+$(eval $(call top_test,top_z256_hard_offset_set,TEST=case CASE_DIR=$(TOP_CASES)/hard_offset_set_z256,1,CIRC=256 CONTEXTS=32 STRIPE_MAX=31))
+$(eval $(call top_test,top_backpressure,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs CPL_READY=30 RD_READY=30 AW_READY=30 W_READY=30 JOB_GAP=40 RDAT_GAP=20,1 2,))
+$(eval $(call top_test,top_dr1_soft_ladder,TEST=case CASE_DIR=$(TOP_CASES)/soft_ladder,1 2,))
+$(eval $(call top_test,top_dr2_soft_reverse,TEST=case CASE_DIR=$(TOP_CASES)/soft_ladder RDAT_REVERSE LAT_MIN=600 LAT_MAX=650,1,))
+$(eval $(call top_test,top_dr3_calibrate_contexts,TEST=case CASE_DIR=$(TOP_CASES)/calibrate_contexts,1,))
+$(eval $(call top_test,top_dr7_neighbor_open_block,TEST=case CASE_DIR=$(TOP_CASES)/neighbor_open_block,1,))
+$(eval $(call top_test,top_dr8_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1 2,))
+$(eval $(call top_test,top_dr11_weight_limit,TEST=case CASE_DIR=$(TOP_CASES)/weight_limit,1,))
+$(eval $(call top_test,top_sweep_valleys,TEST=case CASE_DIR=$(TOP_CASES)/sweep_valleys,1,))
+$(eval $(call top_test,top_dr4_abort_phases,TEST=dr4_abort_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_dr4_deadline_phases,TEST=dr4_deadline_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CASE_DIR=$(TOP_CASES)/timing_base,1,))
+$(eval $(call top_test,top_dr6_reset_quarantine,TEST=dr6_reset_quarantine CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_reset_write_guard,TEST=reset_write_guard CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+
+# model output for every case, written once before any top-level run
+.PHONY: top-cases
+top-cases:
+	@mkdir -p $(TOP_CASES)
+	@cd model && $(or $(PYTHON),python3) -m erf_model cases ../dv/tests/cases --out ../$(TOP_CASES) > ../$(TOP_CASES)/model.log 2>&1 \
+	  || { cat ../$(TOP_CASES)/model.log; echo "top-cases: the reference model failed"; exit 1; }
+
+$(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
