@@ -1,0 +1,129 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases
+through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5. Each
+row gives the failing case, its severity, the fix now in the design or the reason for none, the test or run that covers it,
+and where it stands. A test named here as planned is not written yet, and the row says so. The tests run in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 30 30 18 10
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covering test or run
+     - status
+   * - DR-1
+     - high
+     - The bias moved the offsets after every failed decode, so a soft step could never extend its buffer and a 1-3-5-7
+       ladder cost 16 reads instead of 7.
+     - The buffer records the center it was read at and extending steps read around it. A fresh read happens only once the
+       bias reaches half the step's delta.
+     - ``top_dr1_soft_ladder`` (7 reads with small bias, a fresh read at half the delta)
+     - passes
+   * - DR-2
+     - high
+     - Load or add was fixed at issue, so out-of-order responses loaded over earlier reads.
+     - Load or add is decided on arrival from the buffer's written-word map, which is cleared when a non-extending step
+       starts or reruns.
+     - ``top_dr2_soft_reverse`` (reverse and random arrival order, bins and bin counts)
+     - passes
+   * - DR-3
+     - high
+     - One tally and one calibrated table served every context, so a queued calibration decode used another context's table.
+     - Tally, bin counts and calibrated table are kept per soft buffer and commands name the buffer.
+     - ``top_dr3_calibrate_contexts``
+     - passes
+   * - DR-4
+     - high
+     - An early exit left reads, events, decodes and output slots of the abandoned step acting on the context's next job.
+     - Every command, event and tag carries the context's generation. Every early exit increments it, stale work is dropped,
+       and the commit point is the first cycle of the write address.
+     - ``top_dr4_abort_phases``, ``top_dr4_deadline_phases``, ``top_dr8_soft_faults`` (fail status midway through a soft read), ``top_abort_mid_packet``
+     - passes
+   * - DR-5
+     - high
+     - A raw XOR of 30 noisy members carries about 3 % errors, beyond the code.
+     - Every member is hard-decoded before its corrected codeword is folded in.
+     - planned: a width-31 rebuild with every member at a raw error rate of 1e-3
+     - RAID not built
+   * - DR-6
+     - high
+     - After a block reset a pre-reset response landed on a tag that a new job had taken.
+     - Tags are quarantined after a reset, and descriptor beats carry their kind.
+     - ``top_dr6_reset_quarantine``
+     - passes
+   * - DR-7
+     - high
+     - A neighbor level sense of an unwritten wordline was classified as erased.
+     - Only page reads of the job's own page are classified.
+     - ``top_erased_page``, ``top_dr7_neighbor_open_block``
+     - passes
+   * - DR-8
+     - high
+     - The budget was checked at step start only, so re-reads and reruns could pass it.
+     - The issuer checks the budget before every read, and a rerun is checked at its full read count.
+     - ``top_dr8_budget``, ``top_dr8_soft_faults`` (short packet in an extension at the budget limit); a member re-read at the budget limit is planned with RAID
+     - passes
+   * - DR-9
+     - high
+     - The stripe map held one die too few, so a rebuild missed a survivor or read the dead die.
+     - The map holds ``STRIPE_MAX + 1`` dies and skips the job's own die. A job whose die is not in its group is a bad job.
+     - planned: rebuilds at widths 4 and 31 with the failed die first and last
+     - RAID not built
+   * - DR-10
+     - high
+     - A layer order tuned for one layer still stalled about 8 cycles per transition, 7,250 cycles for ten iterations.
+     - A separate pass-2 write order, 36 circulants per layer, no column in two adjacent layers, and the scoreboard.
+     - decoder unit tests ``ldpc_dec_c256`` and the others print cycles per iteration and stalls; the top-level measurement of ten iterations is in the known issues
+     - 576 cycles per iteration, no stall
+   * - DR-11
+     - medium
+     - The first syndrome weight could not come from the decoder's own sign products in iteration 1.
+     - The decoder reads the channel hard decisions from the idle soft-buffer port through a one-bit rotator.
+     - ``ldpc_dec`` (weight against the model, escalation one above and at the limit), ``top_dr11_weight_limit``
+     - passes
+   * - DR-12
+     - medium
+     - Cancel, deadlines, abort and the valley fit searched tables, and the completion bound had no DRAM term.
+     - Generations, deadlines and tags in flops compared in parallel, sweep counts in one word, and a bound in cycles with
+       a stated DRAM latency.
+     - ``top_dr12_deadlines_at_once``
+     - passes
+   * - R2-1
+     - high
+     - A member decode that later fails was already XORed into the accumulator, so a rebuild could return the XOR of the
+       other data members as rebuilt.
+     - The final pass only checks a member. A second pass folds it in after zero syndrome and, except for parity, a good
+       CRC.
+     - planned: a parity member that fails its first decode and is read again, with the rebuilt page checked
+     - RAID not built, rule in the specification
+   * - R2-2
+     - high
+     - A block reset in the middle of a DRAM burst left the fabric owed beats, which the next job's data then filled.
+     - A write-burst guard cleared only by the power-on reset sends the owed beats with no strobes and drains the
+       responses before any new write.
+     - ``top_reset_write_guard``
+     - passes
+   * - R2-3
+     - high
+     - A packet accepted just before its step was abandoned kept folding into the cleared or reassigned buffer.
+     - The generation is checked on every beat up to the buffer write, stale packets are not counted as arrivals, and a
+       buffer is cleared or granted only when its fold pipeline is empty.
+     - ``top_abort_mid_packet``
+     - passes
+   * - R2-4
+     - medium
+     - A rebuild queued again for landing buffers in every member round and could wait behind many ordinary jobs.
+     - A rebuild keeps its landing buffers until its last member is folded in.
+     - planned: a width-31 rebuild with every context busy
+     - RAID not built, rule in the specification
+   * - R2-5
+     - medium
+     - Signing the bias by each threshold's direction moved some thresholds of a multi-threshold page the wrong way.
+     - The bias table holds a signed amount per page type, threshold and log-ratio bin, the middle bin included.
+     - ``top_hard_adaptive`` (both thresholds of a lower page move down, the middle bin included)
+     - passes
