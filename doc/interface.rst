@@ -834,3 +834,83 @@ Write and read rules:
 
 Abort and completion meet in a free order at the completion of the job: an abort that arrives after the job's completion
 record was queued has no effect, and one that arrives before the commit point makes the outcome aborted.
+
+Statistics
+----------
+
+The statistics window at 0x100 to 0x1FF holds 32-bit counters of what the engine has done since the last reset or clear.
+Every counter saturates at 0xFFFFFFFF and stays there until it is cleared. Counters are read-only. Writing ``STAT_CLEAR``
+with bit 0 set clears all of them at once, and a write with bit 0 clear does nothing. Any other write in the window, and a
+read of a word above 0x19C, answers PSLVERR. ``rst`` clears every counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - counts
+   * - 0x100
+     - ``STAT_CLEAR``
+     - WO, reads 0
+   * - 0x104
+     - ``STAT_PAGE_READS``
+     - address beats accepted on ``m_rd`` with kind 0 (page read)
+   * - 0x108
+     - ``STAT_LEVEL_SENSES``
+     - address beats accepted on ``m_rd`` with kind 1 (level sense)
+   * - 0x10C
+     - ``STAT_RESP_GOOD``
+     - good responses, erased and all-zero pages included
+   * - 0x110
+     - ``STAT_RESP_SHORT``
+     - short responses
+   * - 0x114
+     - ``STAT_RESP_LONG``
+     - long responses
+   * - 0x118
+     - ``STAT_RESP_FAIL``
+     - fail-status responses
+   * - 0x11C
+     - ``STAT_RESP_DROPPED``
+     - responses dropped whole or in part: stale ones, and those with a free or quarantined tag
+   * - 0x120
+     - ``STAT_DECODES``
+     - decodes started
+   * - 0x124
+     - ``STAT_DECODE_RESULTS``
+     - decodes that ran to a result, converged or not (an abandoned decode has none)
+   * - 0x128
+     - ``STAT_ITERATIONS``
+     - decoder iterations, those of abandoned decodes included
+   * - 0x12C
+     - ``STAT_STALLS``
+     - cycles in which the decoder held back a column read that would meet a pending write of the same column
+   * - 0x130
+     - ``STAT_EARLY``
+     - decode results stopped at the end of the first iteration on the first syndrome weight
+   * - 0x134
+     - ``STAT_BUF_WAIT``
+     - cycles in which at least one context waits for a soft-buffer grant
+   * - 0x138
+     - ``STAT_BUF_WAIT_SUM``
+     - the number of waiting contexts, added up over all cycles
+   * - 0x13C
+     - ``STAT_ERRORS``
+     - ``ERR_CAUSE`` set events, one per cause per cycle, whether the bit was already set or not
+   * - 0x140 + 4o
+     - ``STAT_JOBS[o]``
+     - completion records of outcome ``o`` (0 to 7)
+   * - 0x160 + 4b
+     - ``STAT_LATENCY[b]``
+     - completion records whose latency falls in bin ``b`` (0 to 15)
+
+Every response on ``s_rdat`` adds one to exactly one of the five response counters, so their sum is the number of
+responses whose last beat was accepted. A completion record is counted, by outcome and by latency, when its beat 1 is
+accepted on ``m_cpl``. Its latency bin is the position of the leading one of the latency field, so bin ``b`` holds
+latencies from ``2^b`` to ``2^(b+1) - 1``. Bin 0 also holds latency 0, and bin 15 holds every latency of ``2^15`` cycles or
+more. A latency of 1,000 cycles, for example, falls in bin 9. Until a counter saturates, the 16 bins add up to the sum of
+the eight ``STAT_JOBS`` counters.
+
+A counter shows an event a few cycles after it is seen at the ports. Events in the cycle that the ``STAT_CLEAR`` write
+completes, and later, are always counted. Events in the 16 cycles before may or may not be counted, and older ones are
+gone. A read that follows the clearing write never returns a count from before the clear.

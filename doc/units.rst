@@ -266,3 +266,16 @@ fit. The unit serves requests in order behind its own count updates, so a fit al
 
 The exact arithmetic of the soft series, the sweep, the fit and the LLR calibration is given in *Soft reads and
 calibration rules*.
+
+Statistics
+----------
+
+``erf_stats`` owns the window at 0x100 and counts events that already cross the top level: completion records on
+``m_cpl``, descriptors on ``m_rd``, ``rd_done`` events, decoder commands and results, the decoder's free-running
+``stat_stalls`` and ``stat_iters``, and ``err_set``. Two signals exist only for it.
+
+.. code-block:: text
+
+   rsp_drop_valid         intake -> stats 1      event: a response ended without a read-done event (free,
+                                                 quarantined or stale tag)
+   buf_wait               flow -> stats  CONTEXTS  context waits for a buffer grant

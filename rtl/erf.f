@@ -22,6 +22,7 @@ rtl/io/erf_intake.v
 // register and bus port, RAID unit (rtl/bus)
 rtl/bus/erf_crc32c.v
 rtl/bus/erf_regs.v
+rtl/bus/erf_stats.v
 rtl/bus/erf_cpl.v
 rtl/bus/erf_obuf.v
 rtl/bus/erf_axi_wr.v

@@ -88,6 +88,29 @@
 #define ERF_RESET_DEC_OFFSET     0x00000001u
 #define ERF_RESET_CAP            0x00000004u
 
+/* statistics, 32-bit saturating counters, read-only but STAT_CLEAR */
+#define ERF_STAT_CLEAR           0x100u
+#define ERF_STAT_CLEAR_ALL       0x00000001u
+#define ERF_STAT_PAGE_READS      0x104u
+#define ERF_STAT_LEVEL_SENSES    0x108u
+#define ERF_STAT_RESP_GOOD       0x10Cu
+#define ERF_STAT_RESP_SHORT      0x110u
+#define ERF_STAT_RESP_LONG       0x114u
+#define ERF_STAT_RESP_FAIL       0x118u
+#define ERF_STAT_RESP_DROPPED    0x11Cu
+#define ERF_STAT_DECODES         0x120u
+#define ERF_STAT_DECODE_RESULTS  0x124u
+#define ERF_STAT_ITERATIONS      0x128u
+#define ERF_STAT_STALLS          0x12Cu
+#define ERF_STAT_EARLY           0x130u
+#define ERF_STAT_BUF_WAIT        0x134u
+#define ERF_STAT_BUF_WAIT_SUM    0x138u
+#define ERF_STAT_ERRORS          0x13Cu
+#define ERF_STAT_JOBS(outcome)   (0x140u + 4u * (uint32_t)(outcome))
+#define ERF_STAT_LATENCY(bin)    (0x160u + 4u * (uint32_t)(bin))
+#define ERF_STAT_LATENCY_BINS    16u
+#define ERF_STAT_MAX             0xFFFFFFFFu
+
 /* table windows, byte offsets of one 32-bit word */
 #define ERF_WIN_PROGRAMS         0x0400u
 #define ERF_WIN_OFFSET_SETS      0x0800u

@@ -17,3 +17,4 @@ dv/sva/erf_bus_axi_checker.sv
 dv/sva/erf_bus_cpl_checker.sv
 dv/sva/erf_bus_obuf_checker.sv
 dv/sva/erf_bus_regs_checker.sv
+dv/sva/erf_bus_stats_checker.sv

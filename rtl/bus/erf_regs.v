@@ -1,8 +1,8 @@
 // APB4 register block and table-window decoder.
 // An access is decoded in its first access-phase cycle. A register access answers with PREADY one cycle later, so every
-// access has one wait state. A table access is sent to the owning unit as a one-cycle cfg request, and PREADY follows
-// the cycle after the unit's cfg_ready. Writes with a partial PSTRB, writes to read-only registers, unmapped addresses
-// and the stripe-map window answer PSLVERR without reaching any unit.
+// access has one wait state. A table or statistics access is sent to the owning unit as a one-cycle cfg request, and
+// PREADY follows the cycle after the unit's cfg_ready. Writes with a partial PSTRB, writes to read-only registers,
+// unmapped addresses and the stripe-map window answer PSLVERR without reaching any unit.
 
 `include "erf_defs.vh"
 
@@ -47,18 +47,22 @@ module erf_regs #(
     output wire        cfg_valid_llr,
     output wire        cfg_valid_cal,
     output wire        cfg_valid_dec,
+    output wire        cfg_valid_stats,
     input  wire        cfg_ready_flow,
     input  wire        cfg_ready_llr,
     input  wire        cfg_ready_cal,
     input  wire        cfg_ready_dec,
+    input  wire        cfg_ready_stats,
     input  wire [31:0] cfg_rdata_flow,
     input  wire [31:0] cfg_rdata_llr,
     input  wire [31:0] cfg_rdata_cal,
     input  wire [31:0] cfg_rdata_dec,
+    input  wire [31:0] cfg_rdata_stats,
     input  wire        cfg_error_flow,
     input  wire        cfg_error_llr,
     input  wire        cfg_error_cal,
     input  wire        cfg_error_dec,
+    input  wire        cfg_error_stats,
 
     // settings
     output wire        ctrl_enable,
@@ -119,6 +123,8 @@ module erf_regs #(
   localparam integer CONFIG_INT = CIRC + (CONTEXTS << 10) + (SOFT_BITS << 16) + (STRIPE_MAX << 18);
   localparam [31:0] CONFIG_VALUE = CONFIG_INT[31:0];
 
+  localparam [15:0] WIN_STATS = 16'h0100;
+  localparam [15:0] WIN_STATS_END = 16'h0200;
   localparam [15:0] WIN_BIAS_END = 16'h0C00;
   localparam [15:0] WIN_DEFECT_END = 16'hC000;
 
@@ -129,6 +135,7 @@ module erf_regs #(
   localparam [2:0] TARGET_CAL = 3'd3;
   localparam [2:0] TARGET_DEC = 3'd4;
   localparam [2:0] TARGET_NONE = 3'd5;
+  localparam [2:0] TARGET_STATS = 3'd6;
 
   // access states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -148,6 +155,7 @@ module erf_regs #(
   reg cfg_valid_llr_reg;
   reg cfg_valid_cal_reg;
   reg cfg_valid_dec_reg;
+  reg cfg_valid_stats_reg;
 
   reg ctrl_enable_reg;
   reg [7:0] table_valid_reg;
@@ -177,7 +185,9 @@ module erf_regs #(
   wire [15:0] byte_address = {address, 2'b00};
   reg [2:0] target;
   always @* begin
-    if (byte_address < `ERF_WIN_PROGRAMS) begin
+    if ((byte_address >= WIN_STATS) && (byte_address < WIN_STATS_END)) begin
+      target = TARGET_STATS;
+    end else if (byte_address < `ERF_WIN_PROGRAMS) begin
       target = TARGET_REGS;
     end else if (byte_address < `ERF_WIN_LLR) begin
       target = TARGET_FLOW;
@@ -277,6 +287,11 @@ module erf_regs #(
         unit_rdata = cfg_rdata_cal;
         unit_error = cfg_error_cal;
       end
+      TARGET_STATS: begin
+        unit_ready = cfg_ready_stats;
+        unit_rdata = cfg_rdata_stats;
+        unit_error = cfg_error_stats;
+      end
       default: begin
         unit_ready = cfg_ready_dec;
         unit_rdata = cfg_rdata_dec;
@@ -299,11 +314,13 @@ module erf_regs #(
       cfg_valid_llr_reg <= 1'b0;
       cfg_valid_cal_reg <= 1'b0;
       cfg_valid_dec_reg <= 1'b0;
+      cfg_valid_stats_reg <= 1'b0;
     end else begin
       cfg_valid_flow_reg <= 1'b0;
       cfg_valid_llr_reg <= 1'b0;
       cfg_valid_cal_reg <= 1'b0;
       cfg_valid_dec_reg <= 1'b0;
+      cfg_valid_stats_reg <= 1'b0;
       pready_reg <= 1'b0;
       pslverr_reg <= 1'b0;
       case (state_reg)
@@ -316,6 +333,7 @@ module erf_regs #(
               cfg_valid_llr_reg <= (target == TARGET_LLR);
               cfg_valid_cal_reg <= (target == TARGET_CAL);
               cfg_valid_dec_reg <= (target == TARGET_DEC);
+              cfg_valid_stats_reg <= (target == TARGET_STATS);
             end else begin
               state_reg  <= ST_RESP;
               pready_reg <= 1'b1;
@@ -451,6 +469,7 @@ module erf_regs #(
   assign cfg_valid_llr = cfg_valid_llr_reg && !rst;
   assign cfg_valid_cal = cfg_valid_cal_reg && !rst;
   assign cfg_valid_dec = cfg_valid_dec_reg && !rst;
+  assign cfg_valid_stats = cfg_valid_stats_reg && !rst;
 
   assign ctrl_enable = ctrl_enable_reg;
   assign table_valid = table_valid_reg;

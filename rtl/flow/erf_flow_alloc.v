@@ -22,7 +22,8 @@ module erf_flow_alloc (
     grant_gen,
     grant_two,
     grant_buf0,
-    grant_buf1
+    grant_buf1,
+    waiting
 );
 
   `include "erf_defs.vh"
@@ -54,11 +55,15 @@ module erf_flow_alloc (
   output wire grant_two;
   output wire [BW-1:0] grant_buf0;
   output wire [BW-1:0] grant_buf1;
+  output wire [CONTEXTS-1:0] waiting;
 
   reg [CONTEXTS-1:0] pending_reg;
   reg [CONTEXTS-1:0] two_reg;
   reg [CONTEXTS-1:0] queued_reg;
   reg [CONTEXTS-1:0] keep_reg;
+
+  // contexts waiting for a grant, for the statistics
+  assign waiting = pending_reg | keep_reg;
   reg [G-1:0] gen_reg[0:CONTEXTS-1];
   reg [NB-1:0] owned_reg;
   reg [CTX_W-1:0] owner_reg[0:NB-1];

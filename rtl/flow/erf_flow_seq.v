@@ -140,7 +140,8 @@ module erf_flow_seq (
     llr_req_neighbor,
     llr_rsp_valid,
     llr_rsp_ctx,
-    llr_rsp_gen
+    llr_rsp_gen,
+    buf_wait
 );
 
   `include "erf_defs.vh"
@@ -289,6 +290,7 @@ module erf_flow_seq (
   output wire [G-1:0] llr_req_gen;
   output wire [`ERF_BUF_W-1:0] llr_req_buf;
   output wire llr_req_neighbor;
+  output wire [CONTEXTS-1:0] buf_wait;
   input wire llr_rsp_valid;
   input wire [CTX_W-1:0] llr_rsp_ctx;
   input wire [G-1:0] llr_rsp_gen;
@@ -462,7 +464,8 @@ module erf_flow_seq (
       .grant_gen     (grant_gen),
       .grant_two     (grant_two),
       .grant_buf0    (grant_buf0),
-      .grant_buf1    (grant_buf1)
+      .grant_buf1    (grant_buf1),
+      .waiting       (buf_wait)
   );
 
   // event selection

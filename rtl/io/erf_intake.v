@@ -19,6 +19,7 @@ module erf_intake (
     ctx_gen,
     err_set,
     rd_done_valid,
+    rsp_drop_valid,
     rd_done_ctx,
     rd_done_gen,
     rd_done_status,
@@ -86,6 +87,7 @@ module erf_intake (
   output reg [5:0] err_set;
 
   output reg rd_done_valid;
+  output reg rsp_drop_valid;
   output reg [CTX_W-1:0] rd_done_ctx;
   output reg [GEN_W-1:0] rd_done_gen;
   output reg [`ERF_RDONE_W-1:0] rd_done_status;
@@ -483,9 +485,11 @@ module erf_intake (
   always @(posedge clk) begin
     if (rst) begin
       rd_done_valid <= 1'b0;
+      rsp_drop_valid <= 1'b0;
       err_set <= 6'd0;
     end else begin
       rd_done_valid <= s4_done_reg;
+      rsp_drop_valid <= response_end && !done;
       err_set <= 6'd0;
       err_set[0] <= stale_tag;
       err_set[1] <= s4_done_reg && (s4_class_reg == `ERF_RDONE_SHORT);

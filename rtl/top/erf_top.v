@@ -101,6 +101,10 @@ module erf_top #(
   wire        cfg_error_llr;
   wire        cfg_error_cal;
   wire        cfg_error_dec;
+  wire        cfg_valid_stats;
+  wire        cfg_ready_stats;
+  wire [31:0] cfg_rdata_stats;
+  wire        cfg_error_stats;
 
   // settings
   wire        ctrl_enable;
@@ -130,6 +134,7 @@ module erf_top #(
   wire        guard_active;
   wire        quarantine_active;
   wire [31:0] cycle_count;
+  wire [CONTEXTS-1:0] buf_wait;
 
   // generations
   wire [CONTEXTS*GEN_W-1:0] ctx_gen;
@@ -166,6 +171,7 @@ module erf_top #(
 
   // intake events
   wire                      rd_done_valid;
+  wire                      rsp_drop_valid;
   wire [CTX_W-1:0]          rd_done_ctx;
   wire [GEN_W-1:0]          rd_done_gen;
   wire [`ERF_RDONE_W-1:0]   rd_done_status;
@@ -383,6 +389,10 @@ module erf_top #(
       .cfg_error_llr    (cfg_error_llr),
       .cfg_error_cal    (cfg_error_cal),
       .cfg_error_dec    (cfg_error_dec),
+      .cfg_valid_stats  (cfg_valid_stats),
+      .cfg_ready_stats  (cfg_ready_stats),
+      .cfg_rdata_stats  (cfg_rdata_stats),
+      .cfg_error_stats  (cfg_error_stats),
       .ctrl_enable      (ctrl_enable),
       .table_valid      (table_valid),
       .cap              (cap),
@@ -549,7 +559,8 @@ module erf_top #(
       .llr_req_neighbor(llr_req_neighbor),
       .llr_rsp_valid   (llr_rsp_valid),
       .llr_rsp_ctx     (llr_rsp_ctx),
-      .llr_rsp_gen     (llr_rsp_gen)
+      .llr_rsp_gen     (llr_rsp_gen),
+      .buf_wait        (buf_wait)
   );
 
   // threshold calibration
@@ -688,6 +699,7 @@ module erf_top #(
       .ctx_gen       (ctx_gen),
       .err_set       (err_set_io),
       .rd_done_valid (rd_done_valid),
+      .rsp_drop_valid(rsp_drop_valid),
       .rd_done_ctx   (rd_done_ctx),
       .rd_done_gen   (rd_done_gen),
       .rd_done_status(rd_done_status),
@@ -968,6 +980,43 @@ module erf_top #(
       .m_cpl_tready  (m_cpl_tready),
       .m_cpl_tdata   (m_cpl_tdata),
       .m_cpl_tlast   (m_cpl_tlast)
+  );
+
+  // statistics
+  erf_stats #(
+      .CONTEXTS(CONTEXTS)
+  ) u_stats (
+      .clk            (clk),
+      .rst            (rst),
+      .cfg_valid      (cfg_valid_stats),
+      .cfg_write      (cfg_write),
+      .cfg_addr       (cfg_addr),
+      .cfg_wdata      (cfg_wdata),
+      .cfg_ready      (cfg_ready_stats),
+      .cfg_rdata      (cfg_rdata_stats),
+      .cfg_error      (cfg_error_stats),
+      .cpl_tvalid     (m_cpl_tvalid),
+      .cpl_tready     (m_cpl_tready),
+      .cpl_tdata      (m_cpl_tdata),
+      .cpl_tlast      (m_cpl_tlast),
+      .rd_tvalid      (m_rd_tvalid),
+      .rd_tready      (m_rd_tready),
+      .rd_tdata       (m_rd_tdata),
+      .rsp_drop_valid (rsp_drop_valid),
+      .rd_done_valid  (rd_done_valid),
+      .rd_done_status (rd_done_status),
+      .ctx_gen        (ctx_gen),
+      .dc_valid       (dc_valid),
+      .dc_ready       (dc_ready),
+      .dc_ctx         (dc_ctx),
+      .dc_gen         (dc_gen),
+      .dd_valid       (dd_valid),
+      .dd_ready       (dd_ready),
+      .dd_early       (dd_early),
+      .dec_stall_count(dec_stall_count),
+      .dec_iter_count (dec_iter_count),
+      .buf_wait       (buf_wait),
+      .err_set        (err_set)
   );
 
 endmodule
