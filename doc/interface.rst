@@ -660,15 +660,40 @@ iteration when the table is ordered for it. Any valid table decodes to the same 
 Stripe rebuild
 --------------
 
-A RAID step rebuilds the job's page from the other members of its stripe group. Each surviving member is read at the
-retry-state offsets of its own die into a landing buffer and hard-decoded. The decode's final pass only checks the member.
-A member counts when its decode converges and, except for the parity member, its CRC is good. Only then does a second pass of
-144 cycles XOR its corrected codeword into the accumulator. A member that fails is read once more if the budget allows,
-otherwise the job completes as uncorrectable, *RAID member*. A member bitmap keeps each member from counting twice. When all
-members are in, the accumulator is decoded as a hard input, and a success completes as rebuilt.
+A RAID step rebuilds the job's page from the other members of its stripe group. Every die belongs to at most one group,
+and a group lists up to ``STRIPE_MAX + 1`` member dies, the job's own die and one parity member among them. All members
+share the job's plane, block, wordline and page type.
 
-A rebuild keeps its two landing buffers from its first member pair until its last member has been folded in. It holds its
-accumulator throughout and then waits only for reads and decodes, so the rule adds no wait cycle between resources.
+The stripe map has two parts. The group table has one word per die, at index ``channel * 8 + die``: bits 4:0 hold the
+group and bit 8 says the die belongs to a group. The member table has ``STRIPE_MAX + 1`` words per group, at index ``group
+* 32 + member``: bits 3:0 hold the channel, bits 6:4 the die, bit 8 marks a valid entry and bit 9 the parity member.
+A write to a member index above ``STRIPE_MAX`` answers PSLVERR.
+
+When the step starts, the job's die must have a valid group entry and appear in its group's member table. Otherwise the
+job completes as a bad job, reason *die not in its stripe group*, after the reads it has already issued. With ``TABLE_VALID``
+bit 6 clear the step completes the job as uncorrectable, *RAID member*. The surviving members are the valid entries other
+than the job's own die, taken in member-table order. A step whose budget left is smaller than the number of surviving
+members is refused for budget like any other step.
+
+Each rebuild holds one of two accumulators, which it takes in request order. It then takes two landing buffers and
+keeps them until its last member has been folded in. Members are read in pairs, one into each landing buffer, as page
+reads at the retry-state offsets of the member's own die (zero while ``TABLE_VALID`` bit 5 is clear). Member reads are
+never classified as erased or all-zero against the erased and zero limits of the job's own page. A member read that ends
+in fail status, a short or long packet, or an erased or all-zero page fails the member.
+
+Each member is decoded with LLR table 0, one read and the step's iteration limit. Its final pass only checks the member.
+A member counts when its decode converges and, except for the parity member, its CRC is good. Only then does a second pass
+of 144 cycles XOR the corrected codeword into the accumulator. A member that fails is read once more if the budget allows.
+A member that fails twice, or that cannot be read again within the budget, ends the job as uncorrectable, *RAID member*,
+and the trace records result 12. A member bitmap keeps each member from counting twice.
+
+When every surviving member is in, the accumulator is decoded as a hard input (each cell's bin is its accumulator bit,
+with one read) with LLR table 4 and the step's iteration limit. A converged decode with a good CRC is written to DRAM and
+the job completes as rebuilt. A failed decode takes the step's failure target. The step writes one trace entry, with the
+result of the final decode or result 12.
+
+A rebuild does not extend or reuse soft buffers of earlier steps. Dead-die escalation releases the job's buffers before
+its RAID step asks for its own.
 
 Registers
 ---------
@@ -812,6 +837,14 @@ rules for each are given with it.
      - code table, pass 2
      - ``layer * 36 + slot``
      - 5:0 pass-1 position written in this pass-2 slot
+   * - 0x4000
+     - stripe group table
+     - ``channel * 8 + die``
+     - 4:0 group, 8 valid
+   * - 0x5000
+     - stripe member table
+     - ``group * 32 + member``
+     - 3:0 channel, 6:4 die, 8 valid, 9 parity
    * - 0x8000 + 0x2000 s
      - defect slot ``s``
      - cells ``32 w`` to ``32 w + 31``
