@@ -9,6 +9,80 @@ from . import code as code_module
 from . import flow, nand, regs
 
 DEFAULT_HARD_TABLE = [10, -10]
+DEFAULT_STRIPE_MAX = 4
+
+
+def _die_key(channel, die):
+    return f"{int(channel)},{int(die)}"
+
+
+def expand(case):
+    """The case with its stripes unfolded into die entries.
+
+    A stripe lists its members in member-table order and the blocks that every member programs. The parity member's
+    blocks hold the XOR of the data members' codewords. An entry of ``dies`` for a member adds to it: its dead mode and
+    read disturb, and for a block of the same plane and number, block fields such as wear.
+    """
+    stripes = case.get("stripes", [])
+    if not stripes:
+        return case
+    explicit = {_die_key(d["channel"], d["die"]): d for d in case.get("dies", [])}
+    generated = {}
+    for stripe in stripes:
+        members = [tuple(member) for member in stripe["members"]]
+        parity = stripe.get("parity", len(members) - 1)
+        for position, (channel, die) in enumerate(members):
+            key = _die_key(channel, die)
+            entry = generated.setdefault(key, {"channel": channel, "die": die, "blocks": []})
+            for block in stripe["blocks"]:
+                block = dict(block)
+                if position == parity:
+                    block["parity_of"] = [list(m) for p, m in enumerate(members) if p != parity]
+                entry["blocks"].append(block)
+    dies = []
+    for key, entry in generated.items():
+        extra = explicit.pop(key, {})
+        merged = {k: v for k, v in extra.items() if k != "blocks"}
+        merged.update({"channel": entry["channel"], "die": entry["die"]})
+        blocks = entry["blocks"]
+        for override in extra.get("blocks", []):
+            match = [b for b in blocks
+                     if b.get("plane", 0) == override.get("plane", 0) and b["block"] == override["block"]]
+            if match:
+                match[0].update({k: v for k, v in override.items() if k != "parity_of"})
+            else:
+                blocks.append(dict(override))
+        merged["blocks"] = blocks
+        dies.append(merged)
+    dies += list(explicit.values())
+    expanded = dict(case)
+    expanded["dies"] = dies
+    return expanded
+
+
+def stripe_map_writes(case):
+    """The whole group table and every member word up to STRIPE_MAX, so no entry keeps an old value."""
+    stripe_max = int(case.get("stripe_max", DEFAULT_STRIPE_MAX))
+    groups = [0] * (16 * 8)
+    members = [0] * (regs.GROUPS * regs.MEMBER_SLOTS)
+    for stripe in case.get("stripes", []):
+        if not stripe.get("map", True):
+            continue
+        group = int(stripe["group"])
+        parity = stripe.get("parity", len(stripe["members"]) - 1)
+        for position, (channel, die) in enumerate(stripe["members"]):
+            groups[channel * 8 + die] = regs.group_word(group)
+            members[group * regs.MEMBER_SLOTS + position] = regs.member_word(channel, die, position == parity)
+    writes = [(regs.STRIPE_GROUP + 4 * index, word) for index, word in enumerate(groups)]
+    for group in range(regs.GROUPS):
+        for slot in range(stripe_max + 1):
+            index = group * regs.MEMBER_SLOTS + slot
+            writes.append((regs.STRIPE_MEMBER + 4 * index, members[index]))
+    return writes
+
+
+def registers_for(case, z):
+    return regs.Registers(z, int(case.get("stripe_max", DEFAULT_STRIPE_MAX)))
 
 
 def _number(value):
@@ -48,6 +122,13 @@ def apb_setup(case, z):
                 word = sum((values[group * 4 + b] & 0xFF) << (8 * b) for b in range(4))
                 writes.append((regs.BIAS + (page_type * 16 + threshold * 4 + group) * 4, word))
 
+    if case.get("retry_state") and case.get("stripes"):
+        # member reads use the entries of every member die
+        for stripe in case["stripes"]:
+            for channel, die in stripe["members"]:
+                for plane in range(2):
+                    for page_type in range(4):
+                        writes.append((regs.RETRY + regs.retry_index(channel, die, plane, page_type) * 4, 0))
     for channel, die, plane, page_type, offsets in case.get("retry_state", []):
         writes.append((regs.RETRY + regs.retry_index(channel, die, plane, page_type) * 4,
                        regs.pack_offsets(offsets)))
@@ -60,14 +141,27 @@ def apb_setup(case, z):
             value = int((bits[32 * word:32 * word + 32] << np.arange(32)).sum())
             writes.append((regs.DEFECT + 0x2000 * int(slot) + 4 * word, value))
 
+    if case.get("stripes"):
+        writes += stripe_map_writes(case)
+
     registers = case.get("registers", {})
     for name in ("ERASED_LIMIT", "ZERO_LIMIT", "SYND_LIMIT", "DEC_OFFSET", "FLAT_LIMIT"):
         if name in registers:
             writes.append((regs.REGISTER_NAMES[name], _number(registers[name])))
-    valid = 0x1F | (0x20 if case.get("retry_state") else 0) | (0x80 if case.get("defects") else 0)
+    valid = (0x1F | (0x20 if case.get("retry_state") else 0) | (0x40 if case.get("stripes") else 0)
+             | (0x80 if case.get("defects") else 0))
     writes.append((regs.TABLE_VALID, _number(registers.get("TABLE_VALID", valid))))
     writes.append((regs.CTRL, _number(registers.get("CTRL", 1))))
     return writes
+
+
+def _check_rebuilt(name, result, dies, job):
+    """A rebuilt page must be the page as programmed, since the stripe was built from it."""
+    if result.completion.outcome != flow.OUTCOME["rebuilt"]:
+        return
+    original = dies.expected_page(job)
+    if original is None or bytes(result.dram[1]) != bytes(original):
+        raise AssertionError(f"{name}: job {job['tag']} rebuilt a page that differs from the one programmed")
 
 
 def _check_expectations(name, results, expect):
@@ -85,8 +179,9 @@ def _check_expectations(name, results, expect):
 def run(case, out_dir, name="case"):
     """Generate the files of one case into out_dir; returns the job results in completion order."""
     z = int(case.get("circ", 64))
+    case = expand(case)
     os.makedirs(os.path.join(out_dir, "images"), exist_ok=True)
-    registers = regs.Registers(z)
+    registers = registers_for(case, z)
     dies = flow.DieArray(z, case.get("dies", []))
     engine = flow.Engine(z, registers, dies)
     measure = bool(case.get("measure"))
@@ -122,6 +217,8 @@ def run(case, out_dir, name="case"):
                     faults[engine.read_number + fault["read"]] = fault["kind"]
             engine.faults = dict(faults)
             produced, pending = engine.feed(beats)
+            for result in produced:
+                _check_rebuilt(name, result, dies, flow.job_fields([data for _, data in beats[:3]] + [0, 0, 0]))
             results += produced
         for tlast, data in beats:
             stimulus.append(f"job {tlast} {data:016x}")
@@ -139,15 +236,17 @@ def run(case, out_dir, name="case"):
         _write_measured(case, dies, results, out_dir, z)
         return results
 
-    completions, reads, pages = [], [], []
+    completions, masks, reads, pages = [], [], [], []
     for index, result in enumerate(results):
         completions += [f"{beat:016x}" for beat in result.completion.beats()]
+        masks += [f"{mask:016x}" for mask in result.completion.compare_masks()]
         reads += [f"{index} {address:016x} {offsets:016x}" for address, offsets in result.reads]
         if result.dram is not None:
             address, page = result.dram
             pages.append(f"page {index} {address:012x}")
             pages += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
     _write_lines(os.path.join(out_dir, "expected_cpl.hex"), completions)
+    _write_lines(os.path.join(out_dir, "expected_mask.hex"), masks)
     _write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
     _write_lines(os.path.join(out_dir, "expected_dram.txt"), pages)
     _write_lines(os.path.join(out_dir, "manifest.txt"), [

@@ -18,6 +18,7 @@ RESULT = {"decode_ok": 0, "decode_fail": 1, "crc_fail": 2, "packet_rerun": 3, "p
 END_TARGET = 16
 HARD_TABLE = 0
 SOFT_TABLES = {1: 0, 3: 1, 5: 2, 7: 3}
+RAID_TABLE = 4
 NEIGHBOR_TABLE = 5
 CAL_TABLE = 7
 
@@ -74,6 +75,7 @@ class Completion:
     decodes: int = 0
     trace: list = field(default_factory=list)
     trace_count: int = None
+    loose: tuple = ()  # fields that the arrival order of stripe members can change
 
     def __post_init__(self):
         if self.trace_count is None:
@@ -93,6 +95,14 @@ class Completion:
             trace,
         ]
 
+    def compare_masks(self):
+        """Per beat, the bits a testbench compares; loose fields are left out."""
+        masks = [(1 << 64) - 1] * 4
+        for name in self.loose:
+            beat, low, width = LOOSE_FIELDS[name]
+            masks[beat] &= ~(((1 << width) - 1) << low)
+        return masks
+
     def summary(self):
         name = {v: k for k, v in OUTCOME.items()}[self.outcome]
         reason = {v: k for k, v in REASON.items()}[self.reason]
@@ -101,6 +111,10 @@ class Completion:
                 "steps": self.steps, "decodes": self.decodes, "c01": self.c01, "c10": self.c10,
                 "offsets": list(self.offsets), "last_step": self.last_step, "trace_count": self.trace_count,
                 "trace": [[s, {v: k for k, v in RESULT.items()}[r]] for s, r in self.trace]}
+
+
+LOOSE_FIELDS = {"weight": (0, 48, 16), "iterations": (0, 32, 5), "c01": (1, 32, 16), "c10": (1, 48, 16),
+                "decodes": (2, 40, 8)}
 
 
 # read descriptors
@@ -134,9 +148,20 @@ class DieArray:
             self.dies[key] = {"dead": die.get("dead"), "disturb_reads": die.get("disturb_reads", 0),
                               "disturb_step": die.get("disturb_step", 0)}
             for block in die.get("blocks", []):
-                params = nand.BlockParams.from_dict(block)
                 address = (die["channel"], die["die"], block.get("plane", 0), block["block"])
-                self.blocks[address] = nand.build_block(z, params, address)
+                if "parity_of" not in block:
+                    self.blocks[address] = nand.build_block(z, nand.BlockParams.from_dict(block), address)
+
+        # a parity block holds the XOR of its data members' codewords, so it is built after them
+        for die in dies:
+            for block in die.get("blocks", []):
+                if "parity_of" not in block:
+                    continue
+                plane, number = block.get("plane", 0), block["block"]
+                sources = [self.blocks[(channel, member, plane, number)] for channel, member in block["parity_of"]]
+                address = (die["channel"], die["die"], plane, number)
+                self.blocks[address] = nand.build_block(z, nand.BlockParams.from_dict(block), address,
+                                                        nand.parity_codewords(sources))
 
     def sense(self, read):
         """Response class and bits of one read: 'good' with bits, or 'fail'."""
@@ -190,6 +215,7 @@ class Engine:
     def __init__(self, z, registers, dies, faults=None, soft_bits=3):
         self.z = z
         self.soft_bits = soft_bits
+        self.stripe_max = registers.stripe_max
         self.regs = registers
         self.dies = dies
         self.faults = dict(faults or {})
@@ -272,13 +298,13 @@ class Engine:
             iterations=state.iterations, weight_valid=int(state.first_weight is not None),
             steps=state.steps, weight=state.first_weight or 0, c01=state.c01, c10=state.c10,
             offsets=list(state.offsets), last_step=state.last_step, decodes=state.decodes,
-            trace=list(reversed(state.trace)))
+            trace=list(reversed(state.trace)), loose=tuple(sorted(state.loose)))
         return JobResult(completion, state.descriptors, state.dram)
 
     def _program(self, job, state):
         handlers = {regs.OPCODES["hard"]: self._hard, regs.OPCODES["soft"]: self._soft,
                     regs.OPCODES["sweep"]: self._sweep, regs.OPCODES["calibrate"]: self._calibrate,
-                    regs.OPCODES["neighbor"]: self._neighbor}
+                    regs.OPCODES["neighbor"]: self._neighbor, regs.OPCODES["raid"]: self._raid}
         step = 0
         while True:
             if step >= END_TARGET:
@@ -329,13 +355,13 @@ class Engine:
             if kind == "fail":
                 state.trace.append((step, RESULT["fail_status"]))
                 if read["own"]:
-                    return self._escalate(job)
+                    return self._escalate(job, state)
                 return "fail"
             if self._classify(bits) == "erased":
                 state.trace.append((step, RESULT["erased"]))
                 return "erased", "none"
             state.trace.append((step, RESULT["all_zero"]))
-            return self._escalate(job)
+            return self._escalate(job, state)
 
     def _classify(self, bits):
         zeros = int((bits == 0).sum())
@@ -356,19 +382,23 @@ class Engine:
     def _read(self, job, state, read):
         request = {"kind": read["kind"], "level": read["level"], "offsets": list(read["offsets"])}
         request.update({k: job[k] for k in ("channel", "die", "plane", "page_type", "block")})
+        request.update({k: read[k] for k in ("channel", "die") if k in read})
         request["wordline"] = read["wordline"]
-        state.descriptors.append(descriptor(read["kind"], read["level"], job["channel"], job["die"], job["plane"],
-                                            job["page_type"], job["block"], read["wordline"], read["offsets"]))
+        state.descriptors.append(descriptor(read["kind"], read["level"], request["channel"], request["die"],
+                                            job["plane"], job["page_type"], job["block"], read["wordline"],
+                                            read["offsets"]))
         state.reads += 1
         number = self.read_number
         self.read_number += 1
         kind, bits = self.dies.sense(request)
         return self.faults.get(number, kind), bits
 
-    def _escalate(self, job):
+    def _escalate(self, job, state):
+        """Dead-die escalation: the first RAID step of the program, whose rebuild takes fresh buffers."""
         for index in range(16):
             if regs.step_fields(self.regs.step(job["program"], index))["op"] == regs.OPCODES["raid"]:
-                raise NotImplementedError("RAID steps are outside the flow model")
+                state.buffer = None
+                return index
         raise Dead()
 
     # opcodes
@@ -480,7 +510,112 @@ class Engine:
         state.trace.append((step, RESULT["cal_ok"]))
         return self._decode(job, state, step, fields, CAL_TABLE, neighbor=held.tally_neighbor)
 
+    # stripe rebuild
+
+    def _raid(self, job, state, step, fields):
+        if not self.regs.valid(6):
+            state.trace.append((step, RESULT["member_fail"]))
+            return "uncorrectable", "raid_member"
+        own = (job["channel"], job["die"])
+        members = self.regs.stripe_members(*own)
+        if members is None or own not in [(channel, die) for channel, die, _ in members]:
+            return "bad_job", "not_in_group"
+        survivors = [member for member in members if member[:2] != own]
+        if job["budget"] - state.reads < len(survivors):
+            state.trace.append((step, RESULT["budget"]))
+            return "uncorrectable", "budget"
+        state.steps += 1
+        state.last_step = step
+        state.buffer = None
+
+        # Members are read in pairs. Both reads of a pair are issued before either is looked at, and a re-read
+        # follows the failure it answers, which is the order the engine issues them in while one member fails.
+        accumulator = np.zeros(144 * self.z, dtype=np.uint8)
+        first_decode = state.first_weight is None
+        for start in range(0, len(survivors), 2):
+            pair = survivors[start:start + 2]
+            responses = [self._member_read(job, state, member) for member in pair]
+            weights = []
+            for member, response in zip(pair, responses):
+                for attempt in range(2):
+                    if attempt:
+                        if job["budget"] - state.reads < 1:
+                            break
+                        response = self._member_read(job, state, member)
+                    word = self._member_decode(job, state, fields, member, response, weights)
+                    if word is not None:
+                        accumulator ^= word
+                        break
+                else:
+                    word = None
+                if word is None:
+                    state.trace.append((step, RESULT["member_fail"]))
+                    if first_decode and start == 0 and len(set(weights)) > 1:
+                        state.loose.add("weight")
+                    if len(pair) > 1:
+                        # the decode that ran last, and whether the partner's decode ran at all, depend on arrival
+                        state.loose.update(("iterations", "c01", "c10", "decodes"))
+                    return "uncorrectable", "raid_member"
+            if first_decode and start == 0 and len(set(weights)) > 1:
+                # the job's first decode is whichever member of the first pair the decoder takes first
+                state.loose.add("weight")
+
+        result = self._run_decode(state, self.regs.llr[RAID_TABLE], accumulator.astype(np.int64), None, 1,
+                                  fields["iter"], None)
+        if result.converged:
+            page = crc.page_from_bits(result.decisions[:128 * self.z])
+            if crc.good(page):
+                state.trace.append((step, RESULT["decode_ok"]))
+                state.dram = (job["dram"], page)
+                return "rebuilt", "none"
+            state.trace.append((step, RESULT["crc_fail"]))
+        else:
+            state.trace.append((step, RESULT["decode_fail"]))
+        self._bias(job, state, result)
+        return fields["fail"]
+
+    def _member_read(self, job, state, member):
+        channel, die, _ = member
+        offsets = [0, 0, 0, 0]
+        if self.regs.valid(5):
+            index = regs.retry_index(channel, die, job["plane"], job["page_type"])
+            offsets = regs.unpack_offsets(int(self.regs.retry[index]))
+        kind, bits = self._read(job, state, {"kind": 0, "level": 0, "wordline": job["wordline"], "offsets": offsets,
+                                             "channel": channel, "die": die})
+        if kind != "good" or self._classify(bits) is not None:
+            return None
+        return bits
+
+    def _member_decode(self, job, state, fields, member, bits, weights):
+        """Corrected codeword of a member that counts, or None when the member fails."""
+        if bits is None:
+            return None
+        result = self._run_decode(state, self.regs.llr[HARD_TABLE], bits.astype(np.int64), None, 1, fields["iter"],
+                                  None)
+        weights.append(result.first_weight)
+        if not result.converged:
+            return None
+        parity = member[2]
+        if not parity and not crc.good(crc.page_from_bits(result.decisions[:128 * self.z])):
+            return None
+        return result.decisions.astype(np.uint8)
+
     # decoding
+
+    def _run_decode(self, state, table, classes, defect, reads, limit, early_limit):
+        result = decoder.decode(self.code(), table, classes, defect, reads=reads, limit=limit,
+                                offset=self.regs["DEC_OFFSET"], early_limit=early_limit)
+        state.decodes += 1
+        state.iterations = result.iterations
+        state.c01, state.c10 = result.c01, result.c10
+        if state.first_weight is None:
+            state.first_weight = result.first_weight
+        return result
+
+    def _bias(self, job, state, result):
+        r = bias_bin(result.c01, result.c10)
+        state.offsets = [max(-128, min(127, state.offsets[k] + int(self.regs.bias[job["page_type"], k, r])))
+                         for k in range(4)]
 
     def _table(self, state, select, neighbor):
         held = state.buffer
@@ -511,7 +646,7 @@ class Engine:
             state.first_weight = result.first_weight
         if result.escalated:
             state.trace.append((step, RESULT["early_raid"]))
-            return self._escalate(job)
+            return self._escalate(job, state)
         if result.converged:
             page = crc.page_from_bits(result.decisions[:128 * self.z])
             if crc.good(page):
@@ -560,3 +695,4 @@ class _Context:
     buffer: _Buffer = None
     neighbor: np.ndarray = None
     valleys: list = field(default_factory=list)
+    loose: set = field(default_factory=set)

@@ -72,8 +72,11 @@ class Block:
     images: np.ndarray     # (wordlines, N) int16
 
 
-def build_block(z, params, address=(0, 0, 0, 0)):
-    """Program a block. address = (channel, die, plane, block) and the seed pick its data and noise."""
+def build_block(z, params, address=(0, 0, 0, 0), given=None):
+    """Program a block. address = (channel, die, plane, block) and the seed pick its data and noise.
+
+    given maps (wordline, page type) to codewords to program instead of random pages, as for a parity member.
+    """
     enc = encode.encoder(z)
     n = enc.code.n
     rng = np.random.default_rng([params.seed, *address])
@@ -82,8 +85,12 @@ def build_block(z, params, address=(0, 0, 0, 0)):
     for wordline in range(params.programmed):
         bits = []
         for page_type in (LOWER, MIDDLE, UPPER):
-            page = encode.random_page(z, rng)
-            word = enc.encode_page(page)
+            if given is not None:
+                word = np.asarray(given[(wordline, page_type)], dtype=np.uint8)
+                page = encode.codeword_page(word, z)
+            else:
+                page = encode.random_page(z, rng)
+                word = enc.encode_page(page)
             pages[(wordline, page_type)] = page
             codewords[(wordline, page_type)] = word
             bits.append(word)
@@ -99,6 +106,20 @@ def build_block(z, params, address=(0, 0, 0, 0)):
     for bitline, value in params.stuck:
         images[:, bitline] = STUCK_ONE if value else STUCK_ZERO
     return Block(z, params, pages, codewords, states, images)
+
+
+def parity_codewords(blocks):
+    """XOR of the codewords of the data members' blocks, page by page."""
+    keys = set(blocks[0].codewords)
+    if any(set(block.codewords) != keys for block in blocks):
+        raise ValueError("stripe members must program the same pages")
+    parity = {}
+    for key in keys:
+        word = np.zeros_like(blocks[0].codewords[key])
+        for block in blocks:
+            word ^= block.codewords[key]
+        parity[key] = word
+    return parity
 
 
 def write_image(path, image):

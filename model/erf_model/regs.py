@@ -23,7 +23,12 @@ REGISTER_NAMES = {"CTRL": CTRL, "TABLE_VALID": TABLE_VALID, "ERASED_LIMIT": ERAS
                   "FLAT_LIMIT": FLAT_LIMIT}
 
 PROGRAMS, OFFSET_SETS, LLR, BIAS, RETRY = 0x0400, 0x0800, 0x0A00, 0x0B00, 0x1000
-CODE_P1, CODE_P2, DEFECT = 0x2000, 0x3000, 0x8000
+CODE_P1, CODE_P2, STRIPE_GROUP, STRIPE_MEMBER, DEFECT = 0x2000, 0x3000, 0x4000, 0x5000, 0x8000
+
+# stripe map words
+GROUP_VALID = 0x100
+MEMBER_VALID, MEMBER_PARITY = 0x100, 0x200
+GROUPS, MEMBER_SLOTS = 32, 32
 
 
 def step_word(step):
@@ -76,11 +81,20 @@ def retry_index(channel, die, plane, page_type):
     return (channel << 6) | (die << 3) | (plane << 2) | page_type
 
 
+def group_word(group):
+    return GROUP_VALID | group
+
+
+def member_word(channel, die, parity=False):
+    return channel | (die << 4) | MEMBER_VALID | (MEMBER_PARITY if parity else 0)
+
+
 class Registers:
     """Engine configuration as left by a sequence of APB writes."""
 
-    def __init__(self, z):
+    def __init__(self, z, stripe_max=31):
         self.z = z
+        self.stripe_max = stripe_max
         self.registers = dict(REGISTER_RESET)
         self.program_halves = np.zeros((8, 16, 2), dtype=np.int64)
         self.offset_sets = np.zeros((32, 4), dtype=np.int64)
@@ -90,6 +104,8 @@ class Registers:
         self.code_p1 = np.zeros(576, dtype=np.int64)
         self.code_p2 = np.zeros(576, dtype=np.int64)
         self.defect = np.zeros((2, 144 * z), dtype=bool)
+        self.stripe_group = np.zeros(16 * 8, dtype=np.int64)
+        self.stripe_member = np.zeros(GROUPS * MEMBER_SLOTS, dtype=np.int64)
 
     def write(self, address, data):
         """Apply one APB write; returns False where the write answers PSLVERR."""
@@ -145,6 +161,15 @@ class Registers:
             else:
                 self.code_p2[(address - CODE_P2) // 4] = data
             return True
+        if STRIPE_GROUP <= address < STRIPE_GROUP + 16 * 8 * 4:
+            self.stripe_group[(address - STRIPE_GROUP) // 4] = data & 0x11F
+            return True
+        if STRIPE_MEMBER <= address < STRIPE_MEMBER + GROUPS * MEMBER_SLOTS * 4:
+            index = (address - STRIPE_MEMBER) // 4
+            if index % MEMBER_SLOTS > self.stripe_max:
+                return False
+            self.stripe_member[index] = data & 0x37F
+            return True
         if DEFECT <= address < DEFECT + 0x4000:
             slot, word = (address - DEFECT) // 0x2000, ((address - DEFECT) % 0x2000) // 4
             if 32 * word < self.defect.shape[1]:
@@ -159,6 +184,19 @@ class Registers:
 
     def offset_set(self, number, page_type):
         return unpack_offsets(int(self.offset_sets[number, page_type]))
+
+    def stripe_members(self, channel, die):
+        """Valid member entries (channel, die, parity) of the die's group, or None when the die has no group."""
+        entry = int(self.stripe_group[channel * 8 + die])
+        if not entry & GROUP_VALID:
+            return None
+        group = entry & 0x1F
+        members = []
+        for slot in range(self.stripe_max + 1):
+            word = int(self.stripe_member[group * MEMBER_SLOTS + slot])
+            if word & MEMBER_VALID:
+                members.append((word & 0xF, (word >> 4) & 7, bool(word & MEMBER_PARITY)))
+        return members
 
     def valid(self, bit):
         return bool((self.registers[TABLE_VALID] >> bit) & 1)

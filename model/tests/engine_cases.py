@@ -31,12 +31,17 @@ def case(programs, jobs, **extra):
 def run(description, faults=None):
     """Run the jobs of a case one at a time; returns the results and the context of each job."""
     z = description.get("circ", 64)
-    registers = regs.Registers(z)
+    description = cases.expand(description)
+    registers = cases.registers_for(description, z)
     for address, data in cases.apb_setup(description, z):
         registers.write(address, data)
     engine = flow.Engine(z, registers, flow.DieArray(z, description["dies"]), faults)
     results, contexts = [], []
     for item in description["jobs"]:
+        if "apb" in item:
+            for address, data in item["apb"]:
+                registers.write(address, data)
+            continue
         produced, _ = engine.feed(flow.job_beats(item))
         results += produced
         contexts.append(engine.last_context)
