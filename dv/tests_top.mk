@@ -46,6 +46,21 @@ $(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CA
 $(eval $(call top_test,top_dr6_reset_quarantine,TEST=dr6_reset_quarantine CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_reset_write_guard,TEST=reset_write_guard CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 
+# stripe rebuild
+RAID_LAT := LAT_MIN=40 LAT_MAX=1500
+$(eval $(call top_test,top_raid_dead_die,TEST=case CASE_DIR=$(TOP_CASES)/raid_dead_die $(RAID_LAT),1 2,))
+$(eval $(call top_test,top_dr9_raid_width4,TEST=case CASE_DIR=$(TOP_CASES)/raid_width4 $(RAID_LAT),1 2,))
+$(eval $(call top_test,top_dr9_raid_width4_reverse,TEST=case CASE_DIR=$(TOP_CASES)/raid_width4 RDAT_REVERSE LAT_MIN=300 LAT_MAX=400,1,))
+$(eval $(call top_test,top_dr9_raid_width31,TEST=case CASE_DIR=$(TOP_CASES)/raid_width31 $(RAID_LAT),1 2,STRIPE_MAX=31))
+$(eval $(call top_test,top_dr5_raid_noisy_members,TEST=case CASE_DIR=$(TOP_CASES)/raid_noisy31 $(RAID_LAT),1,STRIPE_MAX=31))
+$(eval $(call top_test,top_raid_member_fails,TEST=case CASE_DIR=$(TOP_CASES)/raid_member_faults $(RAID_LAT),1 2,))
+$(eval $(call top_test,top_r2_1_raid_member_reread,TEST=case CASE_DIR=$(TOP_CASES)/raid_member_reread $(RAID_LAT),1 2,))
+$(eval $(call top_test,top_dr8_raid_member_budget,TEST=case CASE_DIR=$(TOP_CASES)/raid_budget $(RAID_LAT),1 2,))
+$(eval $(call top_test,top_raid_queue,TEST=case CASE_DIR=$(TOP_CASES)/raid_queue LAT_MIN=300 LAT_MAX=600,1 2,))
+$(eval $(call top_test,top_dr9_raid_not_in_group,TEST=case CASE_DIR=$(TOP_CASES)/raid_groups,1,))
+$(eval $(call top_test,top_dr4_raid_abort,TEST=raid_abort CASE_DIR=$(TOP_CASES)/raid_timing_base,1 2,))
+$(eval $(call top_test,top_dr4_raid_deadline,TEST=raid_deadline CASE_DIR=$(TOP_CASES)/raid_timing_base,1 2,))
+
 # model output for every case, written once before any top-level run
 .PHONY: top-cases
 top-cases:
@@ -54,3 +69,4 @@ top-cases:
 	  || { cat ../$(TOP_CASES)/model.log; echo "top-cases: the reference model failed"; exit 1; }
 
 $(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
+

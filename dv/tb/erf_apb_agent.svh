@@ -5,6 +5,7 @@ class erf_apb_agent;
   virtual erf_tb_ctl_if ctl;
   int timeout = 2000;
   int accesses;
+  erf_stripe_map stripes;  // mirrors accepted stripe-map writes
 
   function new(virtual erf_apb_if vif, virtual erf_tb_ctl_if ctl);
     this.vif = vif;
@@ -52,6 +53,7 @@ class erf_apb_agent;
       @(posedge vif.clk);
     end
     accesses++;
+    if (write && !slverr && strb == 4'hF && stripes != null) stripes.written(addr, wdata);
     idle();
   endtask
 

@@ -180,6 +180,17 @@ class erf_case;
       case_jobs[i].check_desc = 1;
     end
 
+    if (open_file("expected_mask.hex", fd) == 0) return 0;
+    index = 0;
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%h", word) != 1) continue;
+      if (index / 4 < case_jobs.size()) case_jobs[index/4].exp_mask[index%4] = word;
+      index++;
+    end
+    $fclose(fd);
+    if (index != 4 * case_jobs.size())
+      erf_log::error($sformatf("expected_mask.hex has %0d lines for %0d jobs", index, case_jobs.size()));
+
     if (open_file("expected_reads.txt", fd) == 0) return 0;
     while ($fgets(
         line, fd

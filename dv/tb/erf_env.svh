@@ -27,12 +27,14 @@ class erf_env;
     this.stripe_max = stripe_max;
     rng = new(seed);
     apb = new(apb_vif, ctl);
+    apb.stripes = new(stripe_max);
     job_agent = new(job_vif, ctl, rng);
     cpl_agent = new(cpl_vif, ctl, rng);
     nand_model = new(z);
     seq = new(rd_vif, dat_vif, ctl, rng, nand_model, z);
     dram = new(axi_vif, ctl, rng, z);
     sb = new(ctl, dram, z, contexts);
+    sb.stripes = apb.stripes;
     seq.sb = sb;
   endfunction
 

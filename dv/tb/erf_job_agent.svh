@@ -25,6 +25,7 @@ class erf_job;
   erf_expect_e expect_kind = ERF_EXPECT_RECORD;
   bit have_record;
   bit [63:0] exp_record[4];
+  bit [63:0] exp_mask[4] = '{default: '1};  // record bits compared
   bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME
   bit check_reason;
   bit [3:0] exp_reason;
@@ -35,6 +36,7 @@ class erf_job;
   bit exp_used[int];
   bit check_desc;
   bit [63:0] got_record[4];
+  int member_outstanding;  // stripe member reads issued and not yet answered
 
   function bit [2:0] program_field();
     return beats[0][18:16];

@@ -11,6 +11,8 @@ class erf_scoreboard;
   int                   unexpected_records;
   bit                   bound_checks                     = 1;  // cleared by tests that hold the queues back
   int                   reads_unmatched;
+  erf_stripe_map        stripes;
+  int                   most_rebuilds_reading;
 
   function new(virtual erf_tb_ctl_if ctl, erf_dram_model dram, int z, int contexts);
     this.ctl = ctl;
@@ -47,12 +49,23 @@ class erf_scoreboard;
     return count;
   endfunction
 
-  // A read belongs to the running job of its page, or for a neighbor read of the wordline below.
+  // A read belongs to the running job of its page, to a rebuild whose group holds the die, or for a
+  // neighbor read to the job of the wordline below.
   function erf_job match_read(erf_read read);
     erf_job neighbor_of = null;
+    erf_job member_of = null;
     foreach (order[i]) begin
       erf_job job = order[i];
       if (job.accept_cycle < 0 || job.completions != 0 || job.expect_kind == ERF_EXPECT_NONE) continue;
+      if (!read.level_sense && stripes != null && job.plane() == read.plane && job.block() == read.block
+          && job.wl() == read.wl && job.ptype() == read.ptype && stripes.is_member(
+              job.chan(), job.die(), read.chan, read.die
+          )) begin
+        if (member_of != null)
+          erf_log::note($sformatf("member read that rebuilds 0x%04h and 0x%04h could both issue", member_of.tag,
+                                  job.tag));
+        else member_of = job;
+      end
       if (job.chan() != read.chan || job.die() != read.die || job.plane() != read.plane || job.block() != read.block)
         continue;
       if (read.wl == job.wl() && (read.level_sense || read.ptype == job.ptype())) begin
@@ -66,7 +79,24 @@ class erf_scoreboard;
       end
       if (read.wl == job.wl() + 12'd1 && neighbor_of == null) neighbor_of = job;
     end
+    if (member_of != null) begin
+      read.member = 1;
+      return member_of;
+    end
     return neighbor_of;
+  endfunction
+
+  // Every rebuild reads its members into two landing buffers, and only the two holders of an accumulator read.
+  function void member_issued(erf_job job);
+    int reading = 0;
+    job.member_outstanding++;
+    erf_log::check(job.member_outstanding <= 2, $sformatf(
+                   "job 0x%04h has %0d member reads outstanding, a rebuild has two landing buffers", job.tag,
+                   job.member_outstanding));
+    foreach (order[i])
+    if (order[i].member_outstanding > 0 && order[i].completions == 0 && order[i].stop_cycle < 0) reading++;
+    if (reading > most_rebuilds_reading) most_rebuilds_reading = reading;
+    erf_log::check(reading <= 2, $sformatf("%0d rebuilds read members at once, there are two accumulators", reading));
   endfunction
 
   function void read_issued(erf_read read);
@@ -79,6 +109,7 @@ class erf_scoreboard;
     read.job = job;
     job.reads_seen++;
     read.job_read = job.reads_seen;
+    if (read.member) member_issued(job);
     erf_log::check(job.reads_seen <= int'(job.budget()), $sformatf(
                    "job 0x%04h issued read %0d over its budget of %0d", job.tag, job.reads_seen, job.budget()));
     // the model's reads of one job form a multiset
@@ -97,6 +128,7 @@ class erf_scoreboard;
   endfunction
 
   function void read_answered(erf_read read);
+    if (read.job != null && read.member) read.job.member_outstanding--;
     if (read.job != null && read.epoch >= 0) begin
       read.job.responses_seen++;
       read.job.last_response_cycle = ctl.cycle;
@@ -203,7 +235,12 @@ class erf_scoreboard;
       if (!job.have_record) begin
         erf_log::error($sformatf("job 0x%04h has no model record", tag));
       end else begin
-        diff = field_diff(rec.beats, job.exp_record);
+        bit [63:0] got[4], exp[4];
+        foreach (got[b]) begin
+          got[b] = rec.beats[b] & job.exp_mask[b];
+          exp[b] = job.exp_record[b] & job.exp_mask[b];
+        end
+        diff = field_diff(got, exp);
         erf_log::check(diff == "", $sformatf("job 0x%04h record differs from the model (seen/model):%s", tag, diff));
       end
     end else begin

@@ -31,6 +31,7 @@ class erf_read;
   int               beats;  // beats to send
   erf_job           job;
   int               job_read;  // 1-based ordinal within its job
+  bit               member;  // a stripe member read of a rebuild
 
   function erf_page_key key();
     return erf_nand_model::page_key(chan, die, plane, block, wl);

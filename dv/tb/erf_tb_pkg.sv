@@ -4,6 +4,7 @@
 package erf_tb_pkg;
   `include "erf_tb_util.svh"
   `include "erf_job_agent.svh"
+  `include "erf_stripe_map.svh"
   `include "erf_apb_agent.svh"
   `include "erf_nand_model.svh"
   `include "erf_sequencer_model.svh"

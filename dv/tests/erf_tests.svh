@@ -19,6 +19,8 @@ class erf_tests;
       "dr12_deadlines_at_once": deadlines_at_once();
       "dr6_reset_quarantine": reset_quarantine();
       "reset_write_guard": reset_write_guard();
+      "raid_abort": raid_abort();
+      "raid_deadline": raid_deadline();
       default: erf_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -54,6 +56,7 @@ class erf_tests;
     job.tag = 16'(next_tag);
     job.have_record = source.have_record;
     job.exp_record = source.exp_record;
+    job.exp_mask = source.exp_mask;
     job.exp_record[0][15:0] = job.tag;
     job.have_page = source.have_page;
     job.exp_page = source.exp_page;
@@ -383,6 +386,135 @@ class erf_tests;
     wait_until_done(last);
     erf_log::check(env.dram.guard_responses == 2, $sformatf(
                    "%0d write responses consumed after the resets, expected 2", env.dram.guard_responses));
+  endtask
+
+  // A rebuild starts once its own read has failed. Holding its responses from then on keeps its
+  // member reads outstanding.
+  task wait_until_rebuilding(erf_job job, bit hold);
+    wait_until_reads(job, 2);
+    job.held = hold;
+  endtask
+
+  task wait_until_responses(erf_job job, int count, int limit = 400000);
+    int waited = 0;
+    while (job.responses_seen < count && waited++ < limit) @(posedge env.ctl.clk);
+    if (job.responses_seen < count)
+      erf_log::error($sformatf("job 0x%04h got %0d of %0d responses", job.tag, job.responses_seen, count));
+  endtask
+
+  // Abort of a rebuild with member reads outstanding, between member pairs, near its end, and while
+  // it waits for an accumulator behind two others.
+  task raid_abort();
+    erf_job reading, between, near_end, first, second, waiting;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.cpl_agent.ready_percent = 100;
+    env.sb.bound_checks = 1;
+
+    reading = clone(0);
+    expect_outcome(reading, 3'd6);
+    env.submit(reading);
+    wait_until_rebuilding(reading, 1'b1);
+    env.cycles(20);
+    abort_job(reading);
+    wait_until_done(reading);
+    reading.held = 0;
+    env.cycles(env.seq.latency_max + 300);
+    check_err_cause(32'h8, "after the member responses of an aborted rebuild");
+    env.apb.write(16'h0014, 32'h3F);
+
+    between = clone(1);
+    expect_outcome(between, 3'd6);
+    env.submit(between);
+    wait_until_reads(between, 4);
+    env.cycles(50);
+    abort_job(between);
+    wait_until_done(between);
+
+    // the accumulator decode may already have finished, so either outcome holds
+    near_end = clone(2);
+    expect_outcome(near_end, 3'd6);
+    near_end.outcome_mask = 8'b0100_0010;
+    env.submit(near_end);
+    wait_until_responses(near_end, 5);
+    env.cycles(400);
+    abort_job(near_end);
+    wait_until_done(near_end);
+    if (near_end.got_record[0][18:16] == 3'd1) near_end.stop_cycle = -1;
+
+    first = clone(0);
+    second = clone(1);
+    waiting = clone(2);
+    expect_outcome(waiting, 3'd6);
+    env.submit(first);
+    env.submit(second);
+    wait_until_rebuilding(first, 1'b1);
+    wait_until_rebuilding(second, 1'b1);
+    env.submit(waiting);
+    wait_until_responses(waiting, 1);
+    env.cycles(300);
+    erf_log::check(waiting.reads_seen == 1, $sformatf(
+                   "third rebuild issued %0d reads while two others held the accumulators", waiting.reads_seen));
+    abort_job(waiting);
+    wait_until_done(waiting);
+    first.held = 0;
+    second.held = 0;
+    wait_until_done(first);
+    wait_until_done(second);
+    erf_log::check(env.sb.most_rebuilds_reading == 2, $sformatf(
+                   "at most %0d rebuilds read members at once, expected two", env.sb.most_rebuilds_reading));
+  endtask
+
+  // The same rebuild phases ended by deadlines
+  task raid_deadline();
+    erf_job reading, between, first, second, waiting;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.cpl_agent.ready_percent = 100;
+    env.sb.bound_checks = 1;
+
+    reading = clone(0, 20000);
+    expect_outcome(reading, 3'd5);
+    env.submit(reading);
+    wait_until_rebuilding(reading, 1'b1);
+    reading.stop_cycle = reading.accept_cycle + 20000;
+    wait_until_done(reading);
+    reading.held = 0;
+    env.cycles(env.seq.latency_max + 300);
+    check_err_cause(32'h8, "after the member responses of a timed-out rebuild");
+    env.apb.write(16'h0014, 32'h3F);
+
+    // the deadline falls between the first and second member pair
+    between = clone(1, 30000);
+    expect_outcome(between, 3'd5);
+    env.submit(between);
+    wait_until_reads(between, 4);
+    between.held = 1;
+    between.stop_cycle = between.accept_cycle + 30000;
+    wait_until_done(between);
+    between.held = 0;
+    env.cycles(env.seq.latency_max + 300);
+
+    first = clone(0);
+    second = clone(1);
+    waiting = clone(2, 15000);
+    expect_outcome(waiting, 3'd5);
+    env.submit(first);
+    env.submit(second);
+    wait_until_rebuilding(first, 1'b1);
+    wait_until_rebuilding(second, 1'b1);
+    env.submit(waiting);
+    env.job_agent.wait_idle();
+    waiting.stop_cycle = waiting.accept_cycle + 15000;
+    wait_until_done(waiting);
+    erf_log::check(waiting.reads_seen == 1, $sformatf(
+                   "waiting rebuild issued %0d reads while two others held the accumulators", waiting.reads_seen));
+    first.held = 0;
+    second.held = 0;
+    wait_until_done(first);
+    wait_until_done(second);
   endtask
 
   // Expected read-back of a table word from the word last written
