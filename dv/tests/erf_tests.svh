@@ -403,7 +403,8 @@ class erf_tests;
   endtask
 
   // Abort of a rebuild with member reads outstanding, between member pairs, near its end, and while
-  // it waits for an accumulator behind two others.
+  // it waits for an accumulator behind two others. The waiting job's program starts with its RAID
+  // step, because the two rebuilds hold every soft buffer and a first read would wait for one.
   task raid_abort();
     erf_job reading, between, near_end, first, second, waiting;
     if (!load_base()) return;
@@ -445,16 +446,16 @@ class erf_tests;
 
     first = clone(0);
     second = clone(1);
-    waiting = clone(2);
+    waiting = clone(4);
     expect_outcome(waiting, 3'd6);
     env.submit(first);
     env.submit(second);
     wait_until_rebuilding(first, 1'b1);
     wait_until_rebuilding(second, 1'b1);
     env.submit(waiting);
-    wait_until_responses(waiting, 1);
-    env.cycles(300);
-    erf_log::check(waiting.reads_seen == 1, $sformatf(
+    env.job_agent.wait_idle();
+    env.cycles(500);
+    erf_log::check(waiting.reads_seen == 0, $sformatf(
                    "third rebuild issued %0d reads while two others held the accumulators", waiting.reads_seen));
     abort_job(waiting);
     wait_until_done(waiting);
@@ -499,7 +500,7 @@ class erf_tests;
 
     first = clone(0);
     second = clone(1);
-    waiting = clone(2, 15000);
+    waiting = clone(4, 15000);
     expect_outcome(waiting, 3'd5);
     env.submit(first);
     env.submit(second);
@@ -509,7 +510,7 @@ class erf_tests;
     env.job_agent.wait_idle();
     waiting.stop_cycle = waiting.accept_cycle + 15000;
     wait_until_done(waiting);
-    erf_log::check(waiting.reads_seen == 1, $sformatf(
+    erf_log::check(waiting.reads_seen == 0, $sformatf(
                    "waiting rebuild issued %0d reads while two others held the accumulators", waiting.reads_seen));
     first.held = 0;
     second.held = 0;
