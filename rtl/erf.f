@@ -19,7 +19,10 @@ rtl/io/erf_intake.v
 // LDPC decoder (rtl/ldpc)
 -f rtl/ldpc/erf_ldpc.f
 
-// register and bus port, RAID unit (rtl/bus)
+// RAID unit (rtl/raid)
+-f rtl/raid/erf_raid.f
+
+// register and bus port (rtl/bus)
 rtl/bus/erf_crc32c.v
 rtl/bus/erf_regs.v
 rtl/bus/erf_stats.v

@@ -9,7 +9,7 @@ module erf_bus_regs_checker (
     input logic pready,
     input logic pslverr,
     input logic [31:0] prdata,
-    input logic [4:0] cfg_valid,
+    input logic [5:0] cfg_valid,
     input logic [5:0] err_cause,
     input logic [5:0] err_mask,
     input logic irq
@@ -31,7 +31,7 @@ module erf_bus_regs_checker (
   always @(posedge clk) begin
     if (rst) begin
       cfg_open <= 1'b0;
-    end else if (cfg_valid != 5'd0) begin
+    end else if (cfg_valid != 6'd0) begin
       cfg_open <= 1'b1;
     end else if (pready) begin
       cfg_open <= 1'b0;
@@ -39,7 +39,7 @@ module erf_bus_regs_checker (
   end
 
   // reset
-  assert property (@(posedge clk) rst |-> !pready && !pslverr && !irq && cfg_valid == 5'd0)
+  assert property (@(posedge clk) rst |-> !pready && !pslverr && !irq && cfg_valid == 6'd0)
   else $error("erf_regs: response, request or irq in reset");
 
   // response rules
@@ -65,10 +65,10 @@ module erf_bus_regs_checker (
   assert property (@(posedge clk) $onehot0(cfg_valid))
   else $error("erf_regs: two units requested at once");
 
-  assert property (@(posedge clk) disable iff (rst) cfg_valid != 5'd0 |-> !cfg_open && access)
+  assert property (@(posedge clk) disable iff (rst) cfg_valid != 6'd0 |-> !cfg_open && access)
   else $error("erf_regs: request while one is open or outside an access");
 
-  assert property (@(posedge clk) disable iff (rst) cfg_valid != 5'd0 |=> cfg_valid == 5'd0)
+  assert property (@(posedge clk) disable iff (rst) cfg_valid != 6'd0 |=> cfg_valid == 6'd0)
   else $error("erf_regs: request longer than one cycle");
 
   // interrupt
@@ -87,7 +87,7 @@ bind erf_regs erf_bus_regs_checker u_erf_bus_regs_checker (
     .pready   (s_apb_pready),
     .pslverr  (s_apb_pslverr),
     .prdata   (s_apb_prdata),
-    .cfg_valid({cfg_valid_flow, cfg_valid_llr, cfg_valid_cal, cfg_valid_dec, cfg_valid_stats}),
+    .cfg_valid({cfg_valid_flow, cfg_valid_llr, cfg_valid_cal, cfg_valid_dec, cfg_valid_stats, cfg_valid_raid}),
     .err_cause(err_cause_reg),
     .err_mask (err_mask_reg),
     .irq      (irq)

@@ -150,7 +150,7 @@ module erf_flow_seq_checker #(
   else $error("erf_flow_seq: commit granted to an old generation");
 
   assert property (@(posedge clk) disable iff (rst)
-                   act_valid && act_end && committed[act_ctx] |-> end_outcome == 3'd0 || end_outcome == 3'd7)
+                   act_valid && act_end && committed[act_ctx] |-> end_outcome inside {3'd0, 3'd1, 3'd7})
   else $error("erf_flow_seq: committed job of context %0d ended as %0d", act_ctx, end_outcome);
 
   // reset

@@ -26,6 +26,7 @@ module erf_ldpc_handshake_checker #(
 );
 
   localparam logic [3:0] S_ABORT = 4'd9;
+  localparam logic [3:0] S_FREE = 4'd11;
 
   // nothing is offered or taken once reset has been seen for a cycle
   assert property (@(posedge clk) rst && $past(
@@ -50,8 +51,9 @@ module erf_ldpc_handshake_checker #(
   assert property (@(posedge clk) disable iff (rst) ob_wr_valid |-> slot_held && state != S_ABORT)
   else $error("erf_ldpc_dec: output column without a slot");
 
-  assert property (@(posedge clk) disable iff (rst) ob_cancel |-> slot_held && state == S_ABORT)
-  else $error("erf_ldpc_dec: slot cancel outside an abort");
+  // a member's slot only held its CRC check and goes back after the fold
+  assert property (@(posedge clk) disable iff (rst) ob_cancel |-> slot_held && state inside {S_ABORT, S_FREE})
+  else $error("erf_ldpc_dec: slot cancel outside an abort or a member's release");
 
   assert property (@(posedge clk) disable iff (rst) tally_valid |-> state != S_ABORT)
   else $error("erf_ldpc_dec: tally column of an abandoned decode");

@@ -35,6 +35,7 @@ module erf_ldpc_mem_checker #(
   localparam logic [3:0] S_INIT = 4'd1;
   localparam logic [3:0] S_ITER = 4'd2;
   localparam logic [3:0] S_FINAL = 4'd5;
+  localparam logic [3:0] S_FOLD = 4'd10;
 
   assert property (@(posedge clk) disable iff (rst) !(chk_rd_en && chk_wr_en && chk_rd_addr == chk_wr_addr))
   else $error("erf_ldpc_dec: check state of layer %0d read and written in one cycle", chk_rd_addr);
@@ -48,7 +49,7 @@ module erf_ldpc_mem_checker #(
   assert property (@(posedge clk) disable iff (rst) q_rd_en |-> q_rd_addr < 72)
   else $error("erf_ldpc_dec: Q read past the two layers in flight");
 
-  // the soft buffer is read only by initialization, the first iteration and the final pass
+  // the soft buffer is read only by initialization, the first iteration, the final pass and a member's fold
   assert property (@(posedge clk) disable iff (rst) sb_rd_valid |-> dec_busy)
   else $error("erf_ldpc_dec: soft-buffer read outside a decode");
 
@@ -59,7 +60,7 @@ module erf_ldpc_mem_checker #(
       sb_rd_valid
   ) |-> $past(
       state
-  ) inside {S_INIT, S_ITER, S_FINAL})
+  ) inside {S_INIT, S_ITER, S_FINAL, S_FOLD})
   else $error("erf_ldpc_dec: soft-buffer read started in state %0d", $past(state));
 
   // one pass-2 sequence at a time

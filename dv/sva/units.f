@@ -13,6 +13,8 @@ dv/sva/erf_soft_map_checker.sv
 dv/sva/erf_ldpc_handshake_checker.sv
 dv/sva/erf_ldpc_mem_checker.sv
 dv/sva/erf_ldpc_scoreboard_checker.sv
+dv/sva/erf_raid_checker.sv
+dv/sva/erf_raid_rebuild_checker.sv
 dv/sva/erf_bus_axi_checker.sv
 dv/sva/erf_bus_cpl_checker.sv
 dv/sva/erf_bus_obuf_checker.sv

@@ -48,21 +48,25 @@ module erf_regs #(
     output wire        cfg_valid_cal,
     output wire        cfg_valid_dec,
     output wire        cfg_valid_stats,
+    output wire        cfg_valid_raid,
     input  wire        cfg_ready_flow,
     input  wire        cfg_ready_llr,
     input  wire        cfg_ready_cal,
     input  wire        cfg_ready_dec,
     input  wire        cfg_ready_stats,
+    input  wire        cfg_ready_raid,
     input  wire [31:0] cfg_rdata_flow,
     input  wire [31:0] cfg_rdata_llr,
     input  wire [31:0] cfg_rdata_cal,
     input  wire [31:0] cfg_rdata_dec,
     input  wire [31:0] cfg_rdata_stats,
+    input  wire [31:0] cfg_rdata_raid,
     input  wire        cfg_error_flow,
     input  wire        cfg_error_llr,
     input  wire        cfg_error_cal,
     input  wire        cfg_error_dec,
     input  wire        cfg_error_stats,
+    input  wire        cfg_error_raid,
 
     // settings
     output wire        ctrl_enable,
@@ -126,6 +130,7 @@ module erf_regs #(
   localparam [15:0] WIN_STATS = 16'h0100;
   localparam [15:0] WIN_STATS_END = 16'h0200;
   localparam [15:0] WIN_BIAS_END = 16'h0C00;
+  localparam [15:0] WIN_STRIPE_END = 16'h6000;
   localparam [15:0] WIN_DEFECT_END = 16'hC000;
 
   // access targets
@@ -136,6 +141,7 @@ module erf_regs #(
   localparam [2:0] TARGET_DEC = 3'd4;
   localparam [2:0] TARGET_NONE = 3'd5;
   localparam [2:0] TARGET_STATS = 3'd6;
+  localparam [2:0] TARGET_RAID = 3'd7;
 
   // access states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -156,6 +162,7 @@ module erf_regs #(
   reg cfg_valid_cal_reg;
   reg cfg_valid_dec_reg;
   reg cfg_valid_stats_reg;
+  reg cfg_valid_raid_reg;
 
   reg ctrl_enable_reg;
   reg [7:0] table_valid_reg;
@@ -201,8 +208,9 @@ module erf_regs #(
       target = TARGET_FLOW;
     end else if (byte_address < `ERF_WIN_STRIPE) begin
       target = TARGET_DEC;
+    end else if (byte_address < WIN_STRIPE_END) begin
+      target = TARGET_RAID;
     end else if (byte_address < `ERF_WIN_DEFECT) begin
-      // stripe map, no unit in this build
       target = TARGET_NONE;
     end else if (byte_address < WIN_DEFECT_END) begin
       target = TARGET_LLR;
@@ -292,6 +300,11 @@ module erf_regs #(
         unit_rdata = cfg_rdata_stats;
         unit_error = cfg_error_stats;
       end
+      TARGET_RAID: begin
+        unit_ready = cfg_ready_raid;
+        unit_rdata = cfg_rdata_raid;
+        unit_error = cfg_error_raid;
+      end
       default: begin
         unit_ready = cfg_ready_dec;
         unit_rdata = cfg_rdata_dec;
@@ -315,12 +328,14 @@ module erf_regs #(
       cfg_valid_cal_reg <= 1'b0;
       cfg_valid_dec_reg <= 1'b0;
       cfg_valid_stats_reg <= 1'b0;
+      cfg_valid_raid_reg <= 1'b0;
     end else begin
       cfg_valid_flow_reg <= 1'b0;
       cfg_valid_llr_reg <= 1'b0;
       cfg_valid_cal_reg <= 1'b0;
       cfg_valid_dec_reg <= 1'b0;
       cfg_valid_stats_reg <= 1'b0;
+      cfg_valid_raid_reg <= 1'b0;
       pready_reg <= 1'b0;
       pslverr_reg <= 1'b0;
       case (state_reg)
@@ -334,6 +349,7 @@ module erf_regs #(
               cfg_valid_cal_reg <= (target == TARGET_CAL);
               cfg_valid_dec_reg <= (target == TARGET_DEC);
               cfg_valid_stats_reg <= (target == TARGET_STATS);
+              cfg_valid_raid_reg <= (target == TARGET_RAID);
             end else begin
               state_reg  <= ST_RESP;
               pready_reg <= 1'b1;
@@ -470,6 +486,7 @@ module erf_regs #(
   assign cfg_valid_cal = cfg_valid_cal_reg && !rst;
   assign cfg_valid_dec = cfg_valid_dec_reg && !rst;
   assign cfg_valid_stats = cfg_valid_stats_reg && !rst;
+  assign cfg_valid_raid = cfg_valid_raid_reg && !rst;
 
   assign ctrl_enable = ctrl_enable_reg;
   assign table_valid = table_valid_reg;

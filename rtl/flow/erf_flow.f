@@ -1,5 +1,6 @@
 // flow sequencer
 +incdir+rtl/flow
++incdir+rtl/raid
 rtl/flow/erf_flow_step_check.v
 rtl/flow/erf_flow_step_plan.v
 rtl/flow/erf_flow_intake.v

@@ -10,6 +10,7 @@ module erf_flow_decide (
     ev_ghost,
     ev_job,
     ev_rd_status,
+    ev_rd_slot,
     ev_dd_converged,
     ev_dd_crc_ok,
     ev_dd_early,
@@ -18,6 +19,7 @@ module erf_flow_decide (
     ev_dd_cnt01,
     ev_dd_cnt10,
     ev_dd_slot,
+    ev_dd_folded,
     ev_bias_offsets,
     ev_wr_ok,
     ev_grant_two,
@@ -27,6 +29,9 @@ module erf_flow_decide (
     ev_kill_abort,
     ev_fit_offset,
     ev_fit_edge,
+    ev_raid,
+    raid_step_valid,
+    raid_step_index,
     rec,
     step_word,
     step_ok,
@@ -59,6 +64,17 @@ module erf_flow_decide (
     group_offsets,
     group_buf,
     group_wl,
+    group_chan,
+    group_die,
+    group_chan1,
+    group_die1,
+    group_offsets1,
+    group_buf1,
+    raid_cmd,
+    raid_kind,
+    raid_acc,
+    raid_index,
+    raid_left,
     buf_setup,
     setup_buf,
     setup_clear,
@@ -72,6 +88,13 @@ module erf_flow_decide (
     decode_reads,
     decode_iter_limit,
     decode_first,
+    decode_member,
+    decode_parity,
+    decode_acc,
+    decode_index,
+    decode_src_acc,
+    decode_defect,
+    decode_output,
     write,
     write_gen,
     bias,
@@ -95,9 +118,12 @@ module erf_flow_decide (
 
   `include "erf_defs.vh"
   `include "erf_flow_defs.vh"
+  `include "erf_raid_defs.vh"
 
   localparam G = `ERF_GEN_W;
   localparam REC_W = `ERF_FREC_W;
+  localparam MEMBER_W = `ERF_MEMBER_W;
+  localparam SLOT_W = `ERF_RSLOT_W;
 
   input wire ev_valid;
   input wire [`ERF_EV_W-1:0] ev_type;
@@ -105,6 +131,7 @@ module erf_flow_decide (
   input wire ev_ghost;
   input wire [`ERF_FJOB_W-1:0] ev_job;
   input wire [`ERF_RDONE_W-1:0] ev_rd_status;
+  input wire ev_rd_slot;
   input wire ev_dd_converged;
   input wire ev_dd_crc_ok;
   input wire ev_dd_early;
@@ -113,6 +140,7 @@ module erf_flow_decide (
   input wire [`ERF_COUNT_W-1:0] ev_dd_cnt01;
   input wire [`ERF_COUNT_W-1:0] ev_dd_cnt10;
   input wire ev_dd_slot;
+  input wire ev_dd_folded;
   input wire [`ERF_OFFSETS_W-1:0] ev_bias_offsets;
   input wire ev_wr_ok;
   input wire ev_grant_two;
@@ -122,6 +150,12 @@ module erf_flow_decide (
   input wire ev_kill_abort;
   input wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
   input wire ev_fit_edge;
+  // plane and page type of a member only address its retry state, which stage 1 reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`ERF_FRAID_W-1:0] ev_raid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire raid_step_valid;
+  input wire [`ERF_STEP_W-1:0] raid_step_index;
   input wire [REC_W-1:0] rec;
   input wire [63:0] step_word;
   input wire step_ok;
@@ -154,6 +188,17 @@ module erf_flow_decide (
   output reg [`ERF_OFFSETS_W-1:0] group_offsets;
   output reg [`ERF_BUF_W-1:0] group_buf;
   output reg [`ERF_WL_W-1:0] group_wl;
+  output reg [`ERF_CHAN_W-1:0] group_chan;
+  output reg [`ERF_DIE_W-1:0] group_die;
+  output reg [`ERF_CHAN_W-1:0] group_chan1;
+  output reg [`ERF_DIE_W-1:0] group_die1;
+  output reg [`ERF_OFFSETS_W-1:0] group_offsets1;
+  output reg [`ERF_BUF_W-1:0] group_buf1;
+  output reg raid_cmd;
+  output reg [`ERF_RC_W-1:0] raid_kind;
+  output reg raid_acc;
+  output reg [MEMBER_W-1:0] raid_index;
+  output reg [`ERF_BUDGET_W-1:0] raid_left;
   output reg buf_setup;
   output reg [`ERF_BUF_W-1:0] setup_buf;
   output reg setup_clear;
@@ -167,6 +212,13 @@ module erf_flow_decide (
   output reg [2:0] decode_reads;
   output reg [`ERF_ITER_W-1:0] decode_iter_limit;
   output reg decode_first;
+  output reg decode_member;
+  output reg decode_parity;
+  output reg decode_acc;
+  output reg [MEMBER_W-1:0] decode_index;
+  output reg decode_src_acc;
+  output reg [1:0] decode_defect;
+  output reg decode_output;
   output reg write;
   output reg [G-1:0] write_gen;
   output reg bias;
@@ -199,6 +251,10 @@ module erf_flow_decide (
   wire [7:0] decodes = rec[`ERF_FREC_DECODES];
   wire [4:0] arrivals_next = rec[`ERF_FREC_ARRIVALS] + 5'd1;
   wire last_arrival = (arrivals_next == rec[`ERF_FREC_EXPECTED]);
+
+  // landing slot of a read or decode result
+  reg [SLOT_W-1:0] rd_slot;
+  reg dd_which;
 
   assign gen_next = ev_gen + {{(G - 1) {1'b0}}, act_gen_inc};
   assign retry_index = {
@@ -343,10 +399,21 @@ module erf_flow_decide (
     end
   endtask
 
-  // a dead-die escalation ends the job while no RAID step runs
+  // A dead-die escalation jumps to the program's first RAID step, or ends the job when it has none. The jump leaves
+  // the step early, so every read and decode still out for it goes stale.
   task escalate;
+    input raid_present;
+    input [`ERF_STEP_W-1:0] raid_step;
     begin
-      end_job(`ERF_OUT_UNCORR, `ERF_RSN_DEAD_DIE);
+      if (raid_present) begin
+        drop_buffers;
+        act_gen_inc = 1'b1;
+        step_push = 1'b1;
+        step_target = raid_step;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_STEP_WAIT;
+      end else begin
+        end_job(`ERF_OUT_UNCORR, `ERF_RSN_DEAD_DIE);
+      end
     end
   endtask
 
@@ -418,6 +485,7 @@ module erf_flow_decide (
     input [4:0] count;
     input [5:0] full;
     input [3:0] sweep_mask;
+    input [`ERF_BUDGET_W-1:0] used;
     begin
       rec_next[`ERF_FREC_STEP] = index;
       rec_next[`ERF_FREC_STEP_WORD] = word;
@@ -441,6 +509,14 @@ module erf_flow_decide (
         end else begin
           take_target(word[`ERF_STEP_FAIL_TGT]);
         end
+      end else if (word[`ERF_STEP_OPCODE] == `ERF_OP_RAID) begin
+        // The RAID unit checks the stripe map and the budget, then queues the rebuild for an accumulator.
+        drop_buffers;
+        raid_cmd = 1'b1;
+        raid_kind = `ERF_RC_REBUILD;
+        raid_left = rec_next[`ERF_FREC_BUDGET] - used;
+        rec_next[`ERF_FREC_RAID_FINAL] = 1'b0;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_WAIT_RAID;
       end else if (!fits_step) begin
         trace(`ERF_TRC_BUDGET);
         end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
@@ -484,6 +560,251 @@ module erf_flow_decide (
     end
   endtask
 
+  // A rebuild lands its members in two slots, one per landing buffer. Each round fills the slots one RAID unit
+  // answer at a time, a failed member again and otherwise the next member of the walk, then reads them together.
+  task raid_ask;
+    input [`ERF_RC_W-1:0] kind;
+    input which;
+    input [MEMBER_W-1:0] index;
+    begin
+      raid_cmd = 1'b1;
+      raid_kind = kind;
+      raid_index = index;
+      rec_next[`ERF_FREC_RAID_FILL] = which;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_WALK;
+    end
+  endtask
+
+  task raid_fill;
+    input from_second;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    reg asked;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      asked = 1'b0;
+      if (!from_second) begin
+        if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
+          asked = 1'b1;
+        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
+          raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
+          asked = 1'b1;
+        end else begin
+          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+          rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+        end
+      end
+      if (!asked) begin
+        if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
+        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
+          raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
+        end else begin
+          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+          rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+          raid_post;
+        end
+      end
+    end
+  endtask
+
+  // reads of a filled round, or the rebuilt decode once no member is left
+  task raid_post;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    reg pend0;
+    reg pend1;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      pend0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
+      pend1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
+      if (pend0 || pend1) begin
+        read_group = 1'b1;
+        group_kind = `ERF_KIND_PAGE;
+        group_fold = `ERF_FOLD_MEMBER;
+        group_own_page = 1'b0;
+        group_series = (pend0 && pend1) ? 2'd3 : 2'd0;
+        group_first = pend0 ? 5'd0 : 5'd1;
+        group_count = (pend0 && pend1) ? 5'd2 : 5'd1;
+        group_offsets = pend0 ? slot0[`ERF_RSLOT_OFFSETS] : slot1[`ERF_RSLOT_OFFSETS];
+        group_chan = pend0 ? slot0[`ERF_RSLOT_CHAN] : slot1[`ERF_RSLOT_CHAN];
+        group_die = pend0 ? slot0[`ERF_RSLOT_DIE] : slot1[`ERF_RSLOT_DIE];
+        group_buf = pend0 ? rec_next[`ERF_FREC_BUF] : rec_next[`ERF_FREC_NBUF];
+        group_chan1 = slot1[`ERF_RSLOT_CHAN];
+        group_die1 = slot1[`ERF_RSLOT_DIE];
+        group_offsets1 = slot1[`ERF_RSLOT_OFFSETS];
+        group_buf1 = rec_next[`ERF_FREC_NBUF];
+        if (pend0) begin
+          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
+        end
+        if (pend1) begin
+          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
+        end
+        rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+        rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_ROUND;
+      end else begin
+        // every surviving member is folded in, so the landing buffers go back
+        drop_buffers;
+        rec_next[`ERF_FREC_RAID_FINAL] = 1'b1;
+        rec_next[`ERF_FREC_DECODED] = 1'b1;
+        decode = 1'b1;
+        decode_src_acc = 1'b1;
+        decode_llr_sel = `ERF_LLR_RAID;
+        decode_reads = 3'd1;
+        decode_first = 1'b0;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
+      end
+    end
+  endtask
+
+  // hard decode of one landed member, checked and then folded by the decoder
+  task raid_decode;
+    input which;
+    reg [SLOT_W-1:0] slot;
+    begin
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      decode = 1'b1;
+      decode_llr_sel = `ERF_LLR_HARD;
+      decode_buf = which ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
+      decode_nbuf = decode_buf;
+      decode_reads = 3'd1;
+      decode_first = 1'b0;
+      decode_member = 1'b1;
+      decode_parity = slot[`ERF_RSLOT_PARITY];
+      decode_index = slot[`ERF_RSLOT_INDEX];
+      decode_defect = 2'd0;
+      decode_output = !slot[`ERF_RSLOT_PARITY];
+      rec_next[`ERF_FREC_DECODED] = 1'b1;
+      slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DECODING;
+      if (which) begin
+        rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+      end else begin
+        rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+      end
+    end
+  endtask
+
+  // a member that fails a second time ends the job
+  task raid_failed;
+    input which;
+    reg [SLOT_W-1:0] slot;
+    begin
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      if (slot[`ERF_RSLOT_FAILED]) begin
+        trace(`ERF_TRC_MEMBER_FAIL);
+        end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+      end else begin
+        slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_FAILED;
+        slot[`ERF_RSLOT_FAILED] = 1'b1;
+        if (which) begin
+          rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+        end else begin
+          rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+        end
+      end
+    end
+  endtask
+
+  // The context keeps at most one decode in the decoder's queue, so a landed member waits for its partner's result.
+  // A round ends when neither slot has a read or decode out.
+  task raid_settle;
+    reg [`ERF_RSTATE_W-1:0] state0;
+    reg [`ERF_RSTATE_W-1:0] state1;
+    begin
+      if (!act_end) begin
+        state0 = rec_next[`ERF_FREC_RAID_STATE0];
+        state1 = rec_next[`ERF_FREC_RAID_STATE1];
+        if ((state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_DECODING)) begin
+          if (state0 == `ERF_RSTATE_READ_IN) begin
+            raid_decode(1'b0);
+          end else if (state1 == `ERF_RSTATE_READ_IN) begin
+            raid_decode(1'b1);
+          end
+        end
+        state0 = rec_next[`ERF_FREC_RAID_STATE0];
+        state1 = rec_next[`ERF_FREC_RAID_STATE1];
+        if ((state0 != `ERF_RSTATE_READING) && (state0 != `ERF_RSTATE_READ_IN) &&
+            (state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_READING) &&
+            (state1 != `ERF_RSTATE_READ_IN) && (state1 != `ERF_RSTATE_DECODING)) begin
+          raid_fill(1'b0);
+        end
+      end
+    end
+  endtask
+
+  // a RAID unit answer: the rebuild's accumulator or a refusal, or the member for a slot
+  task raid_event;
+    input [`ERF_FRAID_W-1:`ERF_FRAID_PARITY] answer;
+    input [`ERF_PHASE_W-1:0] now;
+    input [`ERF_BUDGET_W-1:0] used;
+    input [`ERF_BUDGET_W-1:0] budget;
+    input offsets_loaded;
+    input [`ERF_OFFSETS_W-1:0] offsets;
+    reg which;
+    reg [SLOT_W-1:0] slot;
+    reg planned;
+    begin
+      which = rec_next[`ERF_FREC_RAID_FILL];
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      planned = which && (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING);
+      if (!answer[`ERF_FRAID_MEMBER]) begin
+        if (now == `ERF_PHASE_WAIT_RAID) begin
+          case (answer[`ERF_FRAID_ANSWER])
+            `ERF_RA_READY: begin
+              rec_next[`ERF_FREC_RAID_ACC] = answer[`ERF_FRAID_ACC];
+              ask_buffers(1'b1, 1'b0);
+            end
+            `ERF_RA_BUDGET: begin
+              trace(`ERF_TRC_BUDGET);
+              end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+            end
+            `ERF_RA_NOT_IN_GROUP: begin
+              bad_job = 1'b1;
+              end_job(`ERF_OUT_BAD_JOB, `ERF_RSN_NOT_IN_GROUP);
+            end
+            default: begin
+              trace(`ERF_TRC_MEMBER_FAIL);
+              end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+            end
+          endcase
+        end
+      end else if (now == `ERF_PHASE_RAID_WALK) begin
+        if (answer[`ERF_FRAID_NONE]) begin
+          rec_next[`ERF_FREC_RAID_EMPTY] = 1'b1;
+          slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+        end else if (!fits(used, {5'd0, planned} + 6'd1, budget)) begin
+          trace(`ERF_TRC_MEMBER_FAIL);
+          end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+        end else begin
+          slot[`ERF_RSLOT_FAILED] = (slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED);
+          slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_PENDING;
+          slot[`ERF_RSLOT_INDEX] = answer[`ERF_FRAID_INDEX];
+          slot[`ERF_RSLOT_CHAN] = answer[`ERF_FRAID_CHAN];
+          slot[`ERF_RSLOT_DIE] = answer[`ERF_FRAID_DIE];
+          slot[`ERF_RSLOT_PARITY] = answer[`ERF_FRAID_PARITY];
+          slot[`ERF_RSLOT_OFFSETS] = offsets_loaded ? offsets : {`ERF_OFFSETS_W{1'b0}};
+          buf_setup = 1'b1;
+          setup_buf = which ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
+          setup_clear = 1'b1;
+          setup_total = 3'd1;
+        end
+        if (!act_end) begin
+          if (which) begin
+            rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+            raid_post;
+          end else begin
+            rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+            raid_fill(1'b1);
+          end
+        end
+      end
+    end
+  endtask
+
   // reads of the step, once its buffers are granted
   task post_reads;
     begin
@@ -523,6 +844,12 @@ module erf_flow_decide (
             group_own_page = 1'b0;
             rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_READING;
           end
+        end
+        `ERF_OP_RAID: begin
+          rec_next[`ERF_FREC_RAID_EMPTY] = 1'b0;
+          rec_next[`ERF_FREC_RAID_SLOT0] = {SLOT_W{1'b0}};
+          rec_next[`ERF_FREC_RAID_SLOT1] = {SLOT_W{1'b0}};
+          raid_fill(1'b0);
         end
         default: begin
           if (rec_next[`ERF_FREC_SWEEP_LEFT] == 4'd0) begin
@@ -643,6 +970,17 @@ module erf_flow_decide (
     group_offsets = rec[`ERF_FREC_OFFSETS];
     group_buf = rec[`ERF_FREC_BUF];
     group_wl = rec[`ERF_FREC_WL];
+    group_chan = rec[`ERF_FREC_CHAN];
+    group_die = rec[`ERF_FREC_DIE];
+    group_chan1 = rec[`ERF_FREC_CHAN];
+    group_die1 = rec[`ERF_FREC_DIE];
+    group_offsets1 = rec[`ERF_FREC_OFFSETS];
+    group_buf1 = rec[`ERF_FREC_NBUF];
+    raid_cmd = 1'b0;
+    raid_kind = `ERF_RC_RELEASE;
+    raid_acc = rec[`ERF_FREC_RAID_ACC];
+    raid_index = {MEMBER_W{1'b0}};
+    raid_left = {`ERF_BUDGET_W{1'b0}};
     buf_setup = 1'b0;
     setup_buf = rec[`ERF_FREC_BUF];
     setup_clear = 1'b1;
@@ -656,6 +994,13 @@ module erf_flow_decide (
     decode_reads = 3'd1;
     decode_iter_limit = rec[`ERF_FREC_ITER];
     decode_first = !rec[`ERF_FREC_DECODED];
+    decode_member = 1'b0;
+    decode_parity = 1'b0;
+    decode_acc = rec[`ERF_FREC_RAID_ACC];
+    decode_index = {MEMBER_W{1'b0}};
+    decode_src_acc = 1'b0;
+    decode_defect = rec[`ERF_FREC_DEFECT];
+    decode_output = 1'b1;
     write = 1'b0;
     write_gen = ev_gen;
     bias = 1'b0;
@@ -674,6 +1019,8 @@ module erf_flow_decide (
     cpl_push = 1'b0;
     bad_job = 1'b0;
     rec_write = ev_valid && !ev_ghost && (ev_type != `ERF_EV_CPL);
+    rd_slot = rec[`ERF_FREC_RAID_SLOT0];
+    dd_which = 1'b0;
 
     case (ev_type)
       `ERF_EV_JOB: begin
@@ -699,14 +1046,15 @@ module erf_flow_decide (
           rec_next[`ERF_FREC_STARTED] = 1'b1;
           rec_next[`ERF_FREC_OFFSETS] = retry_loaded ? retry : {`ERF_OFFSETS_W{1'b0}};
           start_step({`ERF_STEP_W{1'b0}}, fits({`ERF_BUDGET_W{1'b0}}, plan_count, ev_job[`ERF_FJOB_BUDGET]),
-                     step_word, step_ok, oset, plan_extend, plan_count[4:0], plan_full, plan_mask);
+                     step_word, step_ok, oset, plan_extend, plan_count[4:0], plan_full, plan_mask,
+                     {`ERF_BUDGET_W{1'b0}});
         end
       end
 
       `ERF_EV_STEP: begin
         if (phase == `ERF_PHASE_STEP_WAIT) begin
           start_step(ev_step_index, fits(reads_used, plan_count, rec_budget), step_word, step_ok, oset, plan_extend,
-                     plan_count[4:0], plan_full, plan_mask);
+                     plan_count[4:0], plan_full, plan_mask, reads_used);
         end
       end
 
@@ -729,8 +1077,27 @@ module erf_flow_decide (
         end
       end
 
+      `ERF_EV_RAID: begin
+        raid_event(ev_raid[`ERF_FRAID_W-1:`ERF_FRAID_PARITY], phase, reads_used, rec_budget, retry_loaded, retry);
+      end
+
       `ERF_EV_RD_DONE: begin
-        if (phase == `ERF_PHASE_READING) begin
+        if (phase == `ERF_PHASE_RAID_ROUND) begin
+          rd_slot = ev_rd_slot ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+          if (rd_slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING) begin
+            if (ev_rd_status == `ERF_RDONE_OK) begin
+              rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_READ_IN;
+              if (ev_rd_slot) begin
+                rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
+              end else begin
+                rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
+              end
+            end else begin
+              raid_failed(ev_rd_slot);
+            end
+            raid_settle;
+          end
+        end else if (phase == `ERF_PHASE_READING) begin
           case (ev_rd_status)
             `ERF_RDONE_OK: begin
               rec_next[`ERF_FREC_ARRIVALS] = arrivals_next;
@@ -759,7 +1126,7 @@ module erf_flow_decide (
             end
             `ERF_RDONE_ALL_ZERO: begin
               trace(`ERF_TRC_ALL_ZERO);
-              escalate;
+              escalate(raid_step_valid, raid_step_index);
             end
             default: begin
               trace(`ERF_TRC_FAIL_STATUS);
@@ -768,7 +1135,7 @@ module erf_flow_decide (
                 leave_step;
                 take_target(rec[`ERF_FREC_FAIL_TGT]);
               end else begin
-                escalate;
+                escalate(raid_step_valid, raid_step_index);
               end
             end
           endcase
@@ -807,9 +1174,25 @@ module erf_flow_decide (
             rec_next[`ERF_FREC_WEIGHT_VALID] = 1'b1;
             rec_next[`ERF_FREC_WEIGHT] = ev_dd_weight;
           end
-          if (ev_dd_early) begin
+          if (rec[`ERF_FREC_RAID_FINAL]) begin
+            // the rebuilt page; its accumulator goes back whatever the result
+            rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+            raid_cmd = 1'b1;
+            raid_kind = `ERF_RC_RELEASE;
+            if (ev_dd_converged && ev_dd_crc_ok) begin
+              trace(`ERF_TRC_DECODE_OK);
+              rec_next[`ERF_FREC_SLOT] = ev_dd_slot;
+              rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_WRITING;
+              write = 1'b1;
+              act_write_pending = 1'b1;
+            end else begin
+              trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
+              rec_next[`ERF_FREC_RAID_FINAL] = 1'b0;
+              take_target(rec[`ERF_FREC_FAIL_TGT]);
+            end
+          end else if (ev_dd_early) begin
             trace(`ERF_TRC_EARLY_RAID);
-            escalate;
+            escalate(raid_step_valid, raid_step_index);
           end else if (ev_dd_converged && ev_dd_crc_ok) begin
             trace(`ERF_TRC_DECODE_OK);
             rec_next[`ERF_FREC_SLOT] = ev_dd_slot;
@@ -821,6 +1204,30 @@ module erf_flow_decide (
             rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_BIASING;
             bias = 1'b1;
           end
+        end else if (phase == `ERF_PHASE_RAID_ROUND) begin
+          // a stripe member counts once the decoder has folded it in
+          rec_next[`ERF_FREC_ITERS]   = ev_dd_iters;
+          rec_next[`ERF_FREC_CNT01]   = ev_dd_cnt01;
+          rec_next[`ERF_FREC_CNT10]   = ev_dd_cnt10;
+          rec_next[`ERF_FREC_DECODES] = (decodes == 8'hFF) ? decodes : decodes + 8'd1;
+          if (!rec[`ERF_FREC_WEIGHT_VALID]) begin
+            rec_next[`ERF_FREC_WEIGHT_VALID] = 1'b1;
+            rec_next[`ERF_FREC_WEIGHT] = ev_dd_weight;
+          end
+          rd_slot = rec[`ERF_FREC_RAID_SLOT0];
+          dd_which = (rd_slot[`ERF_RSLOT_STATE] != `ERF_RSTATE_DECODING);
+          rd_slot = dd_which ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+          if (ev_dd_folded) begin
+            rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DONE;
+            if (dd_which) begin
+              rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
+            end else begin
+              rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
+            end
+          end else begin
+            raid_failed(dd_which);
+          end
+          raid_settle;
         end
       end
 
@@ -833,7 +1240,9 @@ module erf_flow_decide (
 
       `ERF_EV_WR_DONE: begin
         if (phase == `ERF_PHASE_WRITING) begin
-          if (ev_wr_ok) begin
+          if (ev_wr_ok && rec[`ERF_FREC_RAID_FINAL]) begin
+            end_job(`ERF_OUT_REBUILT, `ERF_RSN_NONE);
+          end else if (ev_wr_ok) begin
             retry_write = retry_loaded;
             end_job(`ERF_OUT_CORRECTED, `ERF_RSN_NONE);
           end else begin
@@ -844,7 +1253,8 @@ module erf_flow_decide (
 
       `ERF_EV_KILL: begin
         if ((phase == `ERF_PHASE_WAIT_BUF) || (phase == `ERF_PHASE_READING) || (phase == `ERF_PHASE_DECODING) ||
-            (phase == `ERF_PHASE_FITTING) || (phase == `ERF_PHASE_CALIBRATING)) begin
+            (phase == `ERF_PHASE_FITTING) || (phase == `ERF_PHASE_CALIBRATING) || (phase == `ERF_PHASE_WAIT_RAID) ||
+            (phase == `ERF_PHASE_RAID_WALK) || (phase == `ERF_PHASE_RAID_ROUND)) begin
           trace(`ERF_TRC_ABANDONED);
         end
         end_job(ev_kill_abort ? `ERF_OUT_ABORTED : `ERF_OUT_TIMEOUT, `ERF_RSN_NONE);

@@ -67,7 +67,35 @@
 `define ERF_FREC_SWEEP_LEFT    485:482
 `define ERF_FREC_SWEEP_NEW     517:486
 `define ERF_FREC_SWEEP_EDGE    518
-`define ERF_FREC_W             519
+// stripe rebuild
+`define ERF_FREC_RAID_ACC      519
+`define ERF_FREC_RAID_FILL     520
+`define ERF_FREC_RAID_EMPTY    521
+`define ERF_FREC_RAID_FINAL    522
+`define ERF_FREC_RAID_SLOT0    571:523
+`define ERF_FREC_RAID_SLOT1    620:572
+`define ERF_FREC_RAID_STATE0   525:523
+`define ERF_FREC_RAID_STATE1   574:572
+`define ERF_FREC_W             621
+
+// one landing slot of a rebuild: the member it holds and how far it got
+`define ERF_RSLOT_W            49
+`define ERF_RSLOT_STATE        2:0
+`define ERF_RSLOT_INDEX        7:3
+`define ERF_RSLOT_CHAN         11:8
+`define ERF_RSLOT_DIE          14:12
+`define ERF_RSLOT_PARITY       15
+`define ERF_RSLOT_FAILED       16
+`define ERF_RSLOT_OFFSETS      48:17
+
+`define ERF_RSTATE_W           3
+`define ERF_RSTATE_EMPTY       3'd0
+`define ERF_RSTATE_PENDING     3'd1
+`define ERF_RSTATE_READING     3'd2
+`define ERF_RSTATE_READ_IN     3'd3
+`define ERF_RSTATE_DECODING    3'd4
+`define ERF_RSTATE_DONE        3'd5
+`define ERF_RSTATE_FAILED      3'd6
 
 // context phases
 `define ERF_PHASE_W           4
@@ -81,6 +109,9 @@
 `define ERF_PHASE_DONE        4'd7
 `define ERF_PHASE_FITTING     4'd8
 `define ERF_PHASE_CALIBRATING 4'd9
+`define ERF_PHASE_WAIT_RAID   4'd10
+`define ERF_PHASE_RAID_WALK   4'd11
+`define ERF_PHASE_RAID_ROUND  4'd12
 
 // engine events
 `define ERF_EV_W              4
@@ -96,6 +127,20 @@
 `define ERF_EV_CPL            4'd9
 `define ERF_EV_FIT            4'd10
 `define ERF_EV_LLR            4'd11
+`define ERF_EV_RAID           4'd12
+
+// RAID unit event as held in the flow
+`define ERF_FRAID_W           21
+`define ERF_FRAID_MEMBER      20
+`define ERF_FRAID_ANSWER      19:18
+`define ERF_FRAID_ACC         17
+`define ERF_FRAID_NONE        16
+`define ERF_FRAID_INDEX       15:11
+`define ERF_FRAID_CHAN        10:7
+`define ERF_FRAID_DIE         6:4
+`define ERF_FRAID_PARITY      3
+`define ERF_FRAID_PLANE       2
+`define ERF_FRAID_PTYPE       1:0
 
 // job as held between intake and engine
 `define ERF_FJOB_TAG          15:0

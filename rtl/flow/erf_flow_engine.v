@@ -14,6 +14,7 @@ module erf_flow_engine (
     ev_ghost,
     ev_job,
     ev_rd_status,
+    ev_rd_slot,
     ev_dd_converged,
     ev_dd_crc_ok,
     ev_dd_early,
@@ -22,6 +23,7 @@ module erf_flow_engine (
     ev_dd_cnt01,
     ev_dd_cnt10,
     ev_dd_slot,
+    ev_dd_folded,
     ev_bias_offsets,
     ev_wr_ok,
     ev_grant_two,
@@ -32,6 +34,8 @@ module erf_flow_engine (
     ev_kill_abort,
     ev_fit_offset,
     ev_fit_edge,
+    ev_raid,
+    raid_steps,
     prog_rd_en,
     prog_rd_addr,
     prog_rd_data,
@@ -87,6 +91,21 @@ module erf_flow_engine (
     rg_ptype,
     rg_block,
     rg_wl,
+    rg_chan1,
+    rg_die1,
+    rg_offsets1,
+    rg_buf1,
+    rc_valid,
+    rc_kind,
+    rc_ctx,
+    rc_gen,
+    rc_acc,
+    rc_index,
+    rc_chan,
+    rc_die,
+    rc_plane,
+    rc_ptype,
+    rc_left,
     buf_setup_valid,
     buf_setup_buf,
     buf_setup_clear,
@@ -105,6 +124,11 @@ module erf_flow_engine (
     dc_first,
     dc_defect,
     dc_output,
+    dc_member,
+    dc_parity,
+    dc_acc,
+    dc_index,
+    dc_src_acc,
     dc_push,
     dc_push_ctx,
     wr_valid,
@@ -149,14 +173,16 @@ module erf_flow_engine (
   localparam REC_W = `ERF_FREC_W;
   localparam PROG_ADDR_W = `ERF_PROG_W + `ERF_STEP_W;
   localparam OSET_ADDR_W = `ERF_OSET_W + `ERF_PTYPE_W;
-  localparam DC_W = CTX_W + G + 2 * `ERF_BUF_W + `ERF_LLR_SEL_W + 3 + `ERF_ITER_W + 1 + 2 + 1;
+  localparam MEMBER_W = 5;
+  localparam PROG_WORDS = `ERF_PROGRAMS * `ERF_STEPS;
+  localparam DC_W = CTX_W + G + 2 * `ERF_BUF_W + `ERF_LLR_SEL_W + 3 + `ERF_ITER_W + 1 + 2 + 1 + 3 + MEMBER_W + 1;
   localparam WR_W = CTX_W + G + 1 + `ERF_ADDR_W;
   localparam WR_DEPTH = CONTEXTS + 2;
   localparam CQ_W = 256 + 32;
   localparam CQ_DEPTH = 4;
   localparam [3:0] CQ_SPARE = CQ_DEPTH - 1;
   localparam PAY_W = `ERF_FJOB_W + `ERF_RDONE_W + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1 +
-      `ERF_OFFSETS_W + 1 + 1 + 2 * `ERF_BUF_W + `ERF_STEP_W + 1 + `ERF_OFFSET_W + 1;
+      `ERF_OFFSETS_W + 1 + 1 + 2 * `ERF_BUF_W + `ERF_STEP_W + 1 + `ERF_OFFSET_W + 1 + 2 + `ERF_FRAID_W;
 
   input wire clk;
   input wire rst;
@@ -168,6 +194,7 @@ module erf_flow_engine (
   input wire ev_ghost;
   input wire [`ERF_FJOB_W-1:0] ev_job;
   input wire [`ERF_RDONE_W-1:0] ev_rd_status;
+  input wire ev_rd_slot;
   input wire ev_dd_converged;
   input wire ev_dd_crc_ok;
   input wire ev_dd_early;
@@ -176,6 +203,7 @@ module erf_flow_engine (
   input wire [`ERF_COUNT_W-1:0] ev_dd_cnt01;
   input wire [`ERF_COUNT_W-1:0] ev_dd_cnt10;
   input wire ev_dd_slot;
+  input wire ev_dd_folded;
   input wire [`ERF_OFFSETS_W-1:0] ev_bias_offsets;
   input wire ev_wr_ok;
   input wire ev_grant_two;
@@ -186,6 +214,8 @@ module erf_flow_engine (
   input wire ev_kill_abort;
   input wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
   input wire ev_fit_edge;
+  input wire [`ERF_FRAID_W-1:0] ev_raid;
+  input wire [PROG_WORDS-1:0] raid_steps;
   output wire prog_rd_en;
   output wire [PROG_ADDR_W-1:0] prog_rd_addr;
   input wire [63:0] prog_rd_data;
@@ -241,6 +271,21 @@ module erf_flow_engine (
   output wire [`ERF_PTYPE_W-1:0] rg_ptype;
   output wire [`ERF_BLOCK_W-1:0] rg_block;
   output wire [`ERF_WL_W-1:0] rg_wl;
+  output wire [`ERF_CHAN_W-1:0] rg_chan1;
+  output wire [`ERF_DIE_W-1:0] rg_die1;
+  output wire [`ERF_OFFSETS_W-1:0] rg_offsets1;
+  output wire [`ERF_BUF_W-1:0] rg_buf1;
+  output wire rc_valid;
+  output wire [1:0] rc_kind;
+  output wire [CTX_W-1:0] rc_ctx;
+  output wire [G-1:0] rc_gen;
+  output wire rc_acc;
+  output wire [MEMBER_W-1:0] rc_index;
+  output wire [`ERF_CHAN_W-1:0] rc_chan;
+  output wire [`ERF_DIE_W-1:0] rc_die;
+  output wire [`ERF_PLANE_W-1:0] rc_plane;
+  output wire [`ERF_PTYPE_W-1:0] rc_ptype;
+  output wire [`ERF_BUDGET_W-1:0] rc_left;
   output wire buf_setup_valid;
   output wire [`ERF_BUF_W-1:0] buf_setup_buf;
   output wire buf_setup_clear;
@@ -259,6 +304,11 @@ module erf_flow_engine (
   output wire dc_first;
   output wire [1:0] dc_defect;
   output wire dc_output;
+  output wire dc_member;
+  output wire dc_parity;
+  output wire dc_acc;
+  output wire [MEMBER_W-1:0] dc_index;
+  output wire dc_src_acc;
   output wire dc_push;
   output wire [CTX_W-1:0] dc_push_ctx;
   output wire wr_valid;
@@ -295,9 +345,11 @@ module erf_flow_engine (
   wire ev_job_good = (ev_type == `ERF_EV_JOB) && !ev_job[`ERF_FJOB_BAD];
   wire ev_step = (ev_type == `ERF_EV_STEP);
   wire ev_needs_record = !ev_ghost && (ev_type != `ERF_EV_JOB);
+  wire ev_member = (ev_type == `ERF_EV_RAID) && ev_raid[`ERF_FRAID_MEMBER] && !ev_raid[`ERF_FRAID_NONE];
   wire [PAY_W-1:0] ev_payload = {
     ev_job,
     ev_rd_status,
+    ev_rd_slot,
     ev_dd_converged,
     ev_dd_crc_ok,
     ev_dd_early,
@@ -306,6 +358,7 @@ module erf_flow_engine (
     ev_dd_cnt01,
     ev_dd_cnt10,
     ev_dd_slot,
+    ev_dd_folded,
     ev_bias_offsets,
     ev_wr_ok,
     ev_grant_two,
@@ -314,13 +367,17 @@ module erf_flow_engine (
     ev_step_index,
     ev_kill_abort,
     ev_fit_offset,
-    ev_fit_edge
+    ev_fit_edge,
+    ev_raid
   };
 
   assign prog_rd_en = !rst && ev_valid && (ev_job_good || ev_step);
   assign prog_rd_addr = ev_step ? {ev_step_prog, ev_step_index} : {ev_job[`ERF_FJOB_PROG], {`ERF_STEP_W{1'b0}}};
-  assign retry_rd_en = !rst && ev_valid && ev_job_good;
-  assign retry_rd_addr = {
+  // a stripe member reads at the retry state of its own die
+  assign retry_rd_en = !rst && ev_valid && (ev_job_good || ev_member);
+  assign retry_rd_addr = ev_member ? {
+    ev_raid[`ERF_FRAID_CHAN], ev_raid[`ERF_FRAID_DIE], ev_raid[`ERF_FRAID_PLANE], ev_raid[`ERF_FRAID_PTYPE]
+  } : {
     ev_job[`ERF_FJOB_CHAN], ev_job[`ERF_FJOB_DIE], ev_job[`ERF_FJOB_PLANE], ev_job[`ERF_FJOB_PTYPE]
   };
 
@@ -346,6 +403,7 @@ module erf_flow_engine (
   reg p2_valid;
   reg [`ERF_PTYPE_W-1:0] p2_job_ptype;
   reg [`ERF_WL_W-1:0] p2_job_wl;
+  reg [`ERF_PROG_W-1:0] p2_job_prog;
   reg [`ERF_EV_W-1:0] p2_type;
   reg [CTX_W-1:0] p2_ctx;
   reg [G-1:0] p2_gen;
@@ -365,6 +423,7 @@ module erf_flow_engine (
     p2_payload <= ev_payload;
     p2_job_ptype <= ev_job[`ERF_FJOB_PTYPE];
     p2_job_wl <= ev_job[`ERF_FJOB_WL];
+    p2_job_prog <= ev_job[`ERF_FJOB_PROG];
   end
 
   // stage 2, table values
@@ -403,6 +462,21 @@ module erf_flow_engine (
       .sweep_mask(plan_mask)
   );
 
+  // first RAID step of the job's program, for a dead-die escalation
+  wire [`ERF_PROG_W-1:0] p2_prog = p2_job ? p2_job_prog : rec_rd_data[`ERF_FREC_PROG];
+  wire [`ERF_STEPS-1:0] p2_raid_steps = raid_steps[{p2_prog, {`ERF_STEP_W{1'b0}}}+:`ERF_STEPS];
+  reg [`ERF_STEP_W-1:0] p2_raid_index;
+  integer r;
+
+  always @* begin
+    p2_raid_index = {`ERF_STEP_W{1'b0}};
+    for (r = `ERF_STEPS - 1; r >= 0; r = r - 1) begin
+      if (p2_raid_steps[r]) begin
+        p2_raid_index = r[`ERF_STEP_W-1:0];
+      end
+    end
+  end
+
   wire [`ERF_BUDGET_W-1:0] used_of[0:CONTEXTS-1];
 
   generate
@@ -428,6 +502,8 @@ module erf_flow_engine (
   reg [5:0] p3_plan_count;
   reg [5:0] p3_plan_full;
   reg [3:0] p3_plan_mask;
+  reg p3_raid_valid;
+  reg [`ERF_STEP_W-1:0] p3_raid_index;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -450,11 +526,16 @@ module erf_flow_engine (
     p3_plan_count <= plan_count;
     p3_plan_full <= plan_full;
     p3_plan_mask <= plan_mask;
+    p3_raid_valid <= |p2_raid_steps;
+    p3_raid_index <= p2_raid_index;
   end
 
   // stage 3, decision
   wire [`ERF_FJOB_W-1:0] d_job;
   wire [`ERF_RDONE_W-1:0] d_rd_status;
+  wire d_rd_slot;
+  wire d_dd_folded;
+  wire [`ERF_FRAID_W-1:0] d_raid;
   wire d_dd_converged;
   wire d_dd_crc_ok;
   wire d_dd_early;
@@ -473,9 +554,9 @@ module erf_flow_engine (
   wire [`ERF_OFFSET_W-1:0] d_fit_offset;
   wire d_fit_edge;
 
-  assign {d_job, d_rd_status, d_dd_converged, d_dd_crc_ok, d_dd_early, d_dd_iters, d_dd_weight, d_dd_cnt01,
-          d_dd_cnt10, d_dd_slot, d_bias_offsets, d_wr_ok, d_grant_two, d_grant_buf0, d_grant_buf1, d_step_index,
-          d_kill_abort, d_fit_offset, d_fit_edge} = p3_payload;
+  assign {d_job, d_rd_status, d_rd_slot, d_dd_converged, d_dd_crc_ok, d_dd_early, d_dd_iters, d_dd_weight,
+          d_dd_cnt01, d_dd_cnt10, d_dd_slot, d_dd_folded, d_bias_offsets, d_wr_ok, d_grant_two, d_grant_buf0,
+          d_grant_buf1, d_step_index, d_kill_abort, d_fit_offset, d_fit_edge, d_raid} = p3_payload;
 
   wire d_rec_write;
   wire [REC_W-1:0] d_rec_next;
@@ -530,6 +611,24 @@ module erf_flow_engine (
   wire d_cpl_push;
   wire [255:0] d_cpl_record;
   wire d_bad_job;
+  wire [`ERF_CHAN_W-1:0] d_group_chan;
+  wire [`ERF_DIE_W-1:0] d_group_die;
+  wire [`ERF_CHAN_W-1:0] d_group_chan1;
+  wire [`ERF_DIE_W-1:0] d_group_die1;
+  wire [`ERF_OFFSETS_W-1:0] d_group_offsets1;
+  wire [`ERF_BUF_W-1:0] d_group_buf1;
+  wire d_raid_cmd;
+  wire [1:0] d_raid_kind;
+  wire d_raid_acc;
+  wire [MEMBER_W-1:0] d_raid_index;
+  wire [`ERF_BUDGET_W-1:0] d_raid_left;
+  wire d_decode_member;
+  wire d_decode_parity;
+  wire d_decode_acc;
+  wire [MEMBER_W-1:0] d_decode_index;
+  wire d_decode_src_acc;
+  wire [1:0] d_decode_defect;
+  wire d_decode_output;
 
   erf_flow_decide u_decide (
       .ev_valid         (p3_valid),
@@ -538,6 +637,7 @@ module erf_flow_engine (
       .ev_ghost         (p3_ghost),
       .ev_job           (d_job),
       .ev_rd_status     (d_rd_status),
+      .ev_rd_slot       (d_rd_slot),
       .ev_dd_converged  (d_dd_converged),
       .ev_dd_crc_ok     (d_dd_crc_ok),
       .ev_dd_early      (d_dd_early),
@@ -546,6 +646,7 @@ module erf_flow_engine (
       .ev_dd_cnt01      (d_dd_cnt01),
       .ev_dd_cnt10      (d_dd_cnt10),
       .ev_dd_slot       (d_dd_slot),
+      .ev_dd_folded     (d_dd_folded),
       .ev_bias_offsets  (d_bias_offsets),
       .ev_wr_ok         (d_wr_ok),
       .ev_grant_two     (d_grant_two),
@@ -555,6 +656,9 @@ module erf_flow_engine (
       .ev_kill_abort    (d_kill_abort),
       .ev_fit_offset    (d_fit_offset),
       .ev_fit_edge      (d_fit_edge),
+      .ev_raid          (d_raid),
+      .raid_step_valid  (p3_raid_valid),
+      .raid_step_index  (p3_raid_index),
       .rec              (p3_rec),
       .step_word        (p3_step_word),
       .step_ok          (p3_step_ok),
@@ -587,6 +691,17 @@ module erf_flow_engine (
       .group_offsets    (d_group_offsets),
       .group_buf        (d_group_buf),
       .group_wl         (d_group_wl),
+      .group_chan       (d_group_chan),
+      .group_die        (d_group_die),
+      .group_chan1      (d_group_chan1),
+      .group_die1       (d_group_die1),
+      .group_offsets1   (d_group_offsets1),
+      .group_buf1       (d_group_buf1),
+      .raid_cmd         (d_raid_cmd),
+      .raid_kind        (d_raid_kind),
+      .raid_acc         (d_raid_acc),
+      .raid_index       (d_raid_index),
+      .raid_left        (d_raid_left),
       .buf_setup        (d_buf_setup),
       .setup_buf        (d_setup_buf),
       .setup_clear      (d_setup_clear),
@@ -600,6 +715,13 @@ module erf_flow_engine (
       .decode_reads     (d_decode_reads),
       .decode_iter_limit(d_decode_iter_limit),
       .decode_first     (d_decode_first),
+      .decode_member    (d_decode_member),
+      .decode_parity    (d_decode_parity),
+      .decode_acc       (d_decode_acc),
+      .decode_index     (d_decode_index),
+      .decode_src_acc   (d_decode_src_acc),
+      .decode_defect    (d_decode_defect),
+      .decode_output    (d_decode_output),
       .write            (d_write),
       .write_gen        (d_write_gen),
       .bias             (d_bias),
@@ -677,6 +799,24 @@ module erf_flow_engine (
   reg p4_cpl_push;
   reg [255:0] p4_cpl_record;
   reg p4_bad_job;
+  reg [`ERF_CHAN_W-1:0] p4_group_chan;
+  reg [`ERF_DIE_W-1:0] p4_group_die;
+  reg [`ERF_CHAN_W-1:0] p4_group_chan1;
+  reg [`ERF_DIE_W-1:0] p4_group_die1;
+  reg [`ERF_OFFSETS_W-1:0] p4_group_offsets1;
+  reg [`ERF_BUF_W-1:0] p4_group_buf1;
+  reg p4_raid_cmd;
+  reg [1:0] p4_raid_kind;
+  reg p4_raid_acc;
+  reg [MEMBER_W-1:0] p4_raid_index;
+  reg [`ERF_BUDGET_W-1:0] p4_raid_left;
+  reg p4_decode_member;
+  reg p4_decode_parity;
+  reg p4_decode_acc;
+  reg [MEMBER_W-1:0] p4_decode_index;
+  reg p4_decode_src_acc;
+  reg [1:0] p4_decode_defect;
+  reg p4_decode_output;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -742,6 +882,24 @@ module erf_flow_engine (
     p4_cpl_push <= d_cpl_push;
     p4_cpl_record <= d_cpl_record;
     p4_bad_job <= d_bad_job;
+    p4_group_chan <= d_group_chan;
+    p4_group_die <= d_group_die;
+    p4_group_chan1 <= d_group_chan1;
+    p4_group_die1 <= d_group_die1;
+    p4_group_offsets1 <= d_group_offsets1;
+    p4_group_buf1 <= d_group_buf1;
+    p4_raid_cmd <= d_raid_cmd;
+    p4_raid_kind <= d_raid_kind;
+    p4_raid_acc <= d_raid_acc;
+    p4_raid_index <= d_raid_index;
+    p4_raid_left <= d_raid_left;
+    p4_decode_member <= d_decode_member;
+    p4_decode_parity <= d_decode_parity;
+    p4_decode_acc <= d_decode_acc;
+    p4_decode_index <= d_decode_index;
+    p4_decode_src_acc <= d_decode_src_acc;
+    p4_decode_defect <= d_decode_defect;
+    p4_decode_output <= d_decode_output;
   end
 
   wire live = p4_valid && !p4_ghost;
@@ -789,12 +947,29 @@ module erf_flow_engine (
   assign rg_buf = p4_group_buf;
   assign rg_fold = p4_group_fold;
   assign rg_own_page = p4_group_own_page;
-  assign rg_chan = p4_rec[`ERF_FREC_CHAN];
-  assign rg_die = p4_rec[`ERF_FREC_DIE];
+  assign rg_chan = p4_group_chan;
+  assign rg_die = p4_group_die;
   assign rg_plane = p4_rec[`ERF_FREC_PLANE];
   assign rg_ptype = p4_rec[`ERF_FREC_PTYPE];
   assign rg_block = p4_rec[`ERF_FREC_BLOCK];
   assign rg_wl = p4_group_wl;
+  assign rg_chan1 = p4_group_chan1;
+  assign rg_die1 = p4_group_die1;
+  assign rg_offsets1 = p4_group_offsets1;
+  assign rg_buf1 = p4_group_buf1;
+
+  // RAID unit
+  assign rc_valid = live && p4_raid_cmd;
+  assign rc_kind = p4_raid_kind;
+  assign rc_ctx = p4_ctx;
+  assign rc_gen = p4_gen_next;
+  assign rc_acc = p4_raid_acc;
+  assign rc_index = p4_raid_index;
+  assign rc_chan = p4_rec[`ERF_FREC_CHAN];
+  assign rc_die = p4_rec[`ERF_FREC_DIE];
+  assign rc_plane = p4_rec[`ERF_FREC_PLANE];
+  assign rc_ptype = p4_rec[`ERF_FREC_PTYPE];
+  assign rc_left = p4_raid_left;
 
   // soft assembler
   assign buf_setup_valid = live && p4_buf_setup;
@@ -856,8 +1031,13 @@ module erf_flow_engine (
         p4_decode_reads,
         p4_decode_iter_limit,
         p4_decode_first,
-        p4_rec[`ERF_FREC_DEFECT],
-        1'b1
+        p4_decode_defect,
+        p4_decode_output,
+        p4_decode_member,
+        p4_decode_parity,
+        p4_decode_acc,
+        p4_decode_index,
+        p4_decode_src_acc
       }),
       .m_valid(dc_valid),
       .m_ready(dc_ready),
@@ -865,8 +1045,8 @@ module erf_flow_engine (
       .count(dc_count)
   );
 
-  assign {dc_ctx, dc_gen, dc_buf, dc_nbuf, dc_llr_sel, dc_reads, dc_iter_limit, dc_first, dc_defect,
-          dc_output} = dc_head;
+  assign {dc_ctx, dc_gen, dc_buf, dc_nbuf, dc_llr_sel, dc_reads, dc_iter_limit, dc_first, dc_defect, dc_output,
+          dc_member, dc_parity, dc_acc, dc_index, dc_src_acc} = dc_head;
 
   // write requests, stale ones included so the writer can free their slots
   wire [WR_W-1:0] wr_head;

@@ -29,6 +29,7 @@ module erf_flow_select (
     rd_done_ctx,
     rd_done_gen,
     rd_done_status,
+    rd_done_slot,
     budget_cut_valid,
     budget_cut_ctx,
     budget_cut_gen,
@@ -44,6 +45,7 @@ module erf_flow_select (
     dd_cnt01,
     dd_cnt10,
     dd_slot,
+    dd_folded,
     bias_rsp_valid,
     bias_rsp_ctx,
     bias_rsp_gen,
@@ -60,6 +62,10 @@ module erf_flow_select (
     wr_done_ctx,
     wr_done_gen,
     wr_done_ok,
+    raid_ev_valid,
+    raid_ev_ctx,
+    raid_ev_gen,
+    raid_ev_data,
     step_push,
     step_ctx,
     step_gen,
@@ -75,6 +81,7 @@ module erf_flow_select (
     ev_ghost,
     ev_job,
     ev_rd_status,
+    ev_rd_slot,
     ev_dd_converged,
     ev_dd_crc_ok,
     ev_dd_early,
@@ -83,6 +90,7 @@ module erf_flow_select (
     ev_dd_cnt01,
     ev_dd_cnt10,
     ev_dd_slot,
+    ev_dd_folded,
     ev_bias_offsets,
     ev_wr_ok,
     ev_grant_two,
@@ -92,7 +100,8 @@ module erf_flow_select (
     ev_step_index,
     ev_kill_abort,
     ev_fit_offset,
-    ev_fit_edge
+    ev_fit_edge,
+    ev_raid
 );
 
   `include "erf_defs.vh"
@@ -107,7 +116,7 @@ module erf_flow_select (
   localparam DD_DEPTH = 2;
   localparam WR_DONE_DEPTH = 4;
 
-  localparam SOURCES = 10;
+  localparam SOURCES = 11;
   localparam [3:0] SRC_JOB = 4'd0;
   localparam [3:0] SRC_GRANT = 4'd1;
   localparam [3:0] SRC_RD = 4'd2;
@@ -118,9 +127,11 @@ module erf_flow_select (
   localparam [3:0] SRC_STEP = 4'd7;
   localparam [3:0] SRC_FIT = 4'd8;
   localparam [3:0] SRC_LLR = 4'd9;
+  localparam [3:0] SRC_RAID = 4'd10;
 
-  localparam RD_W = CG + `ERF_RDONE_W;
-  localparam DD_W = CG + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1;
+  localparam RD_W = CG + `ERF_RDONE_W + 1;
+  localparam DD_W = CG + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 2;
+  localparam RAID_W = CG + `ERF_FRAID_W;
   localparam BIAS_W = CG + `ERF_OFFSETS_W;
   localparam WR_W = CG + 1;
   localparam STEP_W = CG + `ERF_PROG_W + `ERF_STEP_W;
@@ -151,6 +162,7 @@ module erf_flow_select (
   input wire [CTX_W-1:0] rd_done_ctx;
   input wire [G-1:0] rd_done_gen;
   input wire [`ERF_RDONE_W-1:0] rd_done_status;
+  input wire rd_done_slot;
   input wire budget_cut_valid;
   input wire [CTX_W-1:0] budget_cut_ctx;
   input wire [G-1:0] budget_cut_gen;
@@ -166,6 +178,7 @@ module erf_flow_select (
   input wire [`ERF_COUNT_W-1:0] dd_cnt01;
   input wire [`ERF_COUNT_W-1:0] dd_cnt10;
   input wire dd_slot;
+  input wire dd_folded;
   input wire bias_rsp_valid;
   input wire [CTX_W-1:0] bias_rsp_ctx;
   input wire [G-1:0] bias_rsp_gen;
@@ -182,6 +195,10 @@ module erf_flow_select (
   input wire [CTX_W-1:0] wr_done_ctx;
   input wire [G-1:0] wr_done_gen;
   input wire wr_done_ok;
+  input wire raid_ev_valid;
+  input wire [CTX_W-1:0] raid_ev_ctx;
+  input wire [G-1:0] raid_ev_gen;
+  input wire [`ERF_FRAID_W-1:0] raid_ev_data;
   input wire step_push;
   input wire [CTX_W-1:0] step_ctx;
   input wire [G-1:0] step_gen;
@@ -197,6 +214,7 @@ module erf_flow_select (
   output reg ev_ghost;
   output reg [`ERF_FJOB_W-1:0] ev_job;
   output reg [`ERF_RDONE_W-1:0] ev_rd_status;
+  output reg ev_rd_slot;
   output reg ev_dd_converged;
   output reg ev_dd_crc_ok;
   output reg ev_dd_early;
@@ -205,6 +223,7 @@ module erf_flow_select (
   output reg [`ERF_COUNT_W-1:0] ev_dd_cnt01;
   output reg [`ERF_COUNT_W-1:0] ev_dd_cnt10;
   output reg ev_dd_slot;
+  output reg ev_dd_folded;
   output reg [`ERF_OFFSETS_W-1:0] ev_bias_offsets;
   output reg ev_wr_ok;
   output reg ev_grant_two;
@@ -215,6 +234,7 @@ module erf_flow_select (
   output reg ev_kill_abort;
   output reg [`ERF_OFFSET_W-1:0] ev_fit_offset;
   output reg ev_fit_edge;
+  output reg [`ERF_FRAID_W-1:0] ev_raid;
 
   reg [CONTEXTS-1:0] lock_reg;
 
@@ -228,6 +248,7 @@ module erf_flow_select (
   wire st_room;
   wire fit_room;
   wire llr_room;
+  wire raid_room;
   wire [$clog2(RD_DEPTH+1)-1:0] rd_count;
   wire [$clog2(CONTEXTS+1)-1:0] cut_count;
   wire [$clog2(DD_DEPTH+1)-1:0] dq_count;
@@ -236,6 +257,7 @@ module erf_flow_select (
   wire [$clog2(CONTEXTS+1)-1:0] st_count;
   wire [$clog2(CONTEXTS+1)-1:0] fit_count;
   wire [$clog2(CONTEXTS+1)-1:0] llr_count;
+  wire [$clog2(CONTEXTS+1)-1:0] raid_count;
 
   wire [CONTEXTS-1:0] kill_grant;
   wire [CONTEXTS-1:0] cpl_grant;
@@ -264,6 +286,9 @@ module erf_flow_select (
   wire llr_valid;
   wire llr_pop;
   wire [CG-1:0] llr_head;
+  wire raid_valid;
+  wire raid_pop;
+  wire [RAID_W-1:0] raid_head;
   erf_fifo #(
       .WIDTH(RD_W),
       .DEPTH(RD_DEPTH)
@@ -272,7 +297,7 @@ module erf_flow_select (
       .rst    (rst),
       .s_valid(rd_done_valid),
       .s_ready(rd_room),
-      .s_data ({rd_done_ctx, rd_done_gen, rd_done_status}),
+      .s_data ({rd_done_ctx, rd_done_gen, rd_done_status, rd_done_slot}),
       .m_valid(rd_valid),
       .m_ready(rd_pop),
       .m_data (rd_head),
@@ -312,7 +337,8 @@ module erf_flow_select (
         dd_weight,
         dd_cnt01,
         dd_cnt10,
-        dd_slot
+        dd_slot,
+        dd_folded
       }),
       .m_valid(dq_valid),
       .m_ready(dq_pop),
@@ -395,6 +421,22 @@ module erf_flow_select (
       .count  (llr_count)
   );
 
+  // A context has at most one RAID request outstanding, so one entry per context is enough.
+  erf_fifo #(
+      .WIDTH(RAID_W),
+      .DEPTH(CONTEXTS)
+  ) u_raid (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(raid_ev_valid),
+      .s_ready(raid_room),
+      .s_data ({raid_ev_ctx, raid_ev_gen, raid_ev_data}),
+      .m_valid(raid_valid),
+      .m_ready(raid_pop),
+      .m_data (raid_head),
+      .count  (raid_count)
+  );
+
   // generations by context
   wire [G-1:0] gen_of[0:CONTEXTS-1];
 
@@ -430,8 +472,10 @@ module erf_flow_select (
   assign head_gen[SRC_FIT] = fit_head[FIT_W-CTX_W-1-:G];
   assign head_ctx[SRC_LLR] = llr_head[CG-1-:CTX_W];
   assign head_gen[SRC_LLR] = llr_head[G-1:0];
+  assign head_ctx[SRC_RAID] = raid_head[RAID_W-1-:CTX_W];
+  assign head_gen[SRC_RAID] = raid_head[RAID_W-CTX_W-1-:G];
   assign head_valid = {
-    llr_valid, fit_valid, st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
+    raid_valid, llr_valid, fit_valid, st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
   };
 
   // decode result fields
@@ -522,6 +566,7 @@ module erf_flow_select (
   assign st_pop = pop[SRC_STEP];
   assign fit_pop = pop[SRC_FIT];
   assign llr_pop = pop[SRC_LLR];
+  assign raid_pop = pop[SRC_RAID];
 
   // chosen event
   reg [`ERF_EV_W-1:0] pick_type;
@@ -570,6 +615,7 @@ module erf_flow_select (
         SRC_WR: pick_type = `ERF_EV_WR_DONE;
         SRC_FIT: pick_type = `ERF_EV_FIT;
         SRC_LLR: pick_type = `ERF_EV_LLR;
+        SRC_RAID: pick_type = `ERF_EV_RAID;
         default: pick_type = `ERF_EV_STEP;
       endcase
     end
@@ -598,11 +644,12 @@ module erf_flow_select (
       ev_grant_buf1 <= grant_buf1;
     end
     if (taken[SRC_RD]) begin
-      ev_rd_status <= rd_head[`ERF_RDONE_W-1:0];
+      ev_rd_status <= rd_head[`ERF_RDONE_W:1];
+      ev_rd_slot <= rd_head[0];
     end
     if (taken[SRC_DD]) begin
       {ev_dd_converged, ev_dd_crc_ok, ev_dd_early, ev_dd_iters, ev_dd_weight, ev_dd_cnt01, ev_dd_cnt10,
-       ev_dd_slot} <= dd_fields;
+       ev_dd_slot, ev_dd_folded} <= dd_fields;
     end
     if (taken[SRC_BIAS]) begin
       ev_bias_offsets <= bias_head[`ERF_OFFSETS_W-1:0];
@@ -613,6 +660,9 @@ module erf_flow_select (
     if (taken[SRC_FIT]) begin
       ev_fit_offset <= fit_head[`ERF_OFFSET_W:1];
       ev_fit_edge   <= fit_head[0];
+    end
+    if (taken[SRC_RAID]) begin
+      ev_raid <= raid_head[`ERF_FRAID_W-1:0];
     end
     if (taken[SRC_STEP]) begin
       ev_step_prog  <= st_head[`ERF_PROG_W+`ERF_STEP_W-1:`ERF_STEP_W];

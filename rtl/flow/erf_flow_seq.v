@@ -6,6 +6,7 @@
 module erf_flow_seq (
     clk,
     rst,
+    rst_por,
     s_job_tvalid,
     s_job_tready,
     s_job_tdata,
@@ -51,6 +52,10 @@ module erf_flow_seq (
     rg_ptype,
     rg_block,
     rg_wl,
+    rg_chan1,
+    rg_die1,
+    rg_offsets1,
+    rg_buf1,
     budget_cut_valid,
     budget_cut_ctx,
     budget_cut_gen,
@@ -81,6 +86,11 @@ module erf_flow_seq (
     dc_first,
     dc_defect,
     dc_output,
+    dc_member,
+    dc_parity,
+    dc_acc,
+    dc_index,
+    dc_src_acc,
     dd_valid,
     dd_ready,
     dd_ctx,
@@ -93,6 +103,7 @@ module erf_flow_seq (
     dd_cnt01,
     dd_cnt10,
     dd_slot,
+    dd_folded,
     wr_valid,
     wr_ready,
     wr_ctx,
@@ -141,6 +152,21 @@ module erf_flow_seq (
     llr_rsp_valid,
     llr_rsp_ctx,
     llr_rsp_gen,
+    rc_valid,
+    rc_kind,
+    rc_ctx,
+    rc_gen,
+    rc_acc,
+    rc_index,
+    rc_chan,
+    rc_die,
+    rc_plane,
+    rc_ptype,
+    rc_left,
+    re_valid,
+    re_ctx,
+    re_gen,
+    re_data,
     buf_wait
 );
 
@@ -158,6 +184,7 @@ module erf_flow_seq (
 
   input wire clk;
   input wire rst;
+  input wire rst_por;
   input wire s_job_tvalid;
   output wire s_job_tready;
   input wire [63:0] s_job_tdata;
@@ -203,6 +230,10 @@ module erf_flow_seq (
   output wire [`ERF_PTYPE_W-1:0] rg_ptype;
   output wire [`ERF_BLOCK_W-1:0] rg_block;
   output wire [`ERF_WL_W-1:0] rg_wl;
+  output wire [`ERF_CHAN_W-1:0] rg_chan1;
+  output wire [`ERF_DIE_W-1:0] rg_die1;
+  output wire [`ERF_OFFSETS_W-1:0] rg_offsets1;
+  output wire [`ERF_BUF_W-1:0] rg_buf1;
   input wire budget_cut_valid;
   input wire [CTX_W-1:0] budget_cut_ctx;
   input wire [G-1:0] budget_cut_gen;
@@ -233,6 +264,11 @@ module erf_flow_seq (
   output wire dc_first;
   output wire [1:0] dc_defect;
   output wire dc_output;
+  output wire dc_member;
+  output wire dc_parity;
+  output wire dc_acc;
+  output wire [4:0] dc_index;
+  output wire dc_src_acc;
   input wire dd_valid;
   output wire dd_ready;
   input wire [CTX_W-1:0] dd_ctx;
@@ -245,6 +281,7 @@ module erf_flow_seq (
   input wire [`ERF_COUNT_W-1:0] dd_cnt01;
   input wire [`ERF_COUNT_W-1:0] dd_cnt10;
   input wire dd_slot;
+  input wire dd_folded;
   output wire wr_valid;
   input wire wr_ready;
   output wire [CTX_W-1:0] wr_ctx;
@@ -291,6 +328,21 @@ module erf_flow_seq (
   output wire [`ERF_BUF_W-1:0] llr_req_buf;
   output wire llr_req_neighbor;
   output wire [CONTEXTS-1:0] buf_wait;
+  output wire rc_valid;
+  output wire [1:0] rc_kind;
+  output wire [CTX_W-1:0] rc_ctx;
+  output wire [G-1:0] rc_gen;
+  output wire rc_acc;
+  output wire [4:0] rc_index;
+  output wire [`ERF_CHAN_W-1:0] rc_chan;
+  output wire [`ERF_DIE_W-1:0] rc_die;
+  output wire [`ERF_PLANE_W-1:0] rc_plane;
+  output wire [`ERF_PTYPE_W-1:0] rc_ptype;
+  output wire [`ERF_BUDGET_W-1:0] rc_left;
+  input wire re_valid;
+  input wire [CTX_W-1:0] re_ctx;
+  input wire [G-1:0] re_gen;
+  input wire [`ERF_FRAID_W-1:0] re_data;
   input wire llr_rsp_valid;
   input wire [CTX_W-1:0] llr_rsp_ctx;
   input wire [G-1:0] llr_rsp_gen;
@@ -500,6 +552,9 @@ module erf_flow_seq (
   wire ev_kill_abort;
   wire [`ERF_OFFSET_W-1:0] ev_fit_offset;
   wire ev_fit_edge;
+  wire ev_rd_slot;
+  wire ev_dd_folded;
+  wire [`ERF_FRAID_W-1:0] ev_raid;
 
   erf_flow_select #(
       .CONTEXTS(CONTEXTS)
@@ -529,6 +584,7 @@ module erf_flow_seq (
       .rd_done_ctx     (rd_done_ctx),
       .rd_done_gen     (rd_done_gen),
       .rd_done_status  (rd_done_status),
+      .rd_done_slot    (rd_done_index[0]),
       .budget_cut_valid(budget_cut_valid),
       .budget_cut_ctx  (budget_cut_ctx),
       .budget_cut_gen  (budget_cut_gen),
@@ -544,6 +600,11 @@ module erf_flow_seq (
       .dd_cnt01        (dd_cnt01),
       .dd_cnt10        (dd_cnt10),
       .dd_slot         (dd_slot),
+      .dd_folded       (dd_folded),
+      .raid_ev_valid   (re_valid),
+      .raid_ev_ctx     (re_ctx),
+      .raid_ev_gen     (re_gen),
+      .raid_ev_data    (re_data),
       .bias_rsp_valid  (bias_rsp_valid),
       .bias_rsp_ctx    (bias_rsp_ctx),
       .bias_rsp_gen    (bias_rsp_gen),
@@ -592,7 +653,10 @@ module erf_flow_seq (
       .ev_step_index   (ev_step_index),
       .ev_kill_abort   (ev_kill_abort),
       .ev_fit_offset   (ev_fit_offset),
-      .ev_fit_edge     (ev_fit_edge)
+      .ev_fit_edge     (ev_fit_edge),
+      .ev_rd_slot      (ev_rd_slot),
+      .ev_dd_folded    (ev_dd_folded),
+      .ev_raid         (ev_raid)
   );
 
   // tables
@@ -607,12 +671,14 @@ module erf_flow_seq (
   wire retry_wr_en;
   wire [`ERF_RETRY_IDX_W-1:0] retry_wr_addr;
   wire [`ERF_OFFSETS_W-1:0] retry_wr_data;
+  wire [`ERF_PROGRAMS*`ERF_STEPS-1:0] raid_steps;
 
   erf_flow_tables #(
       .SOFT_BITS(SOFT_BITS)
   ) u_tables (
       .clk          (clk),
       .rst          (rst),
+      .rst_por      (rst_por),
       .cfg_valid    (cfg_valid),
       .cfg_write    (cfg_write),
       .cfg_addr     (cfg_addr),
@@ -630,7 +696,8 @@ module erf_flow_seq (
       .retry_rd_data(retry_rd_data),
       .retry_wr_en  (retry_wr_en),
       .retry_wr_addr(retry_wr_addr),
-      .retry_wr_data(retry_wr_data)
+      .retry_wr_data(retry_wr_data),
+      .raid_steps   (raid_steps)
   );
 
   // step engine
@@ -668,6 +735,10 @@ module erf_flow_seq (
       .ev_kill_abort      (ev_kill_abort),
       .ev_fit_offset      (ev_fit_offset),
       .ev_fit_edge        (ev_fit_edge),
+      .ev_rd_slot         (ev_rd_slot),
+      .ev_dd_folded       (ev_dd_folded),
+      .ev_raid            (ev_raid),
+      .raid_steps         (raid_steps),
       .prog_rd_en         (prog_rd_en),
       .prog_rd_addr       (prog_rd_addr),
       .prog_rd_data       (prog_rd_data),
@@ -723,6 +794,21 @@ module erf_flow_seq (
       .rg_ptype           (rg_ptype),
       .rg_block           (rg_block),
       .rg_wl              (rg_wl),
+      .rg_chan1           (rg_chan1),
+      .rg_die1            (rg_die1),
+      .rg_offsets1        (rg_offsets1),
+      .rg_buf1            (rg_buf1),
+      .rc_valid           (rc_valid),
+      .rc_kind            (rc_kind),
+      .rc_ctx             (rc_ctx),
+      .rc_gen             (rc_gen),
+      .rc_acc             (rc_acc),
+      .rc_index           (rc_index),
+      .rc_chan            (rc_chan),
+      .rc_die             (rc_die),
+      .rc_plane           (rc_plane),
+      .rc_ptype           (rc_ptype),
+      .rc_left            (rc_left),
       .buf_setup_valid    (buf_setup_valid),
       .buf_setup_buf      (buf_setup_buf),
       .buf_setup_clear    (buf_setup_clear),
@@ -741,6 +827,11 @@ module erf_flow_seq (
       .dc_first           (dc_first),
       .dc_defect          (dc_defect),
       .dc_output          (dc_output),
+      .dc_member          (dc_member),
+      .dc_parity          (dc_parity),
+      .dc_acc             (dc_acc),
+      .dc_index           (dc_index),
+      .dc_src_acc         (dc_src_acc),
       .dc_push            (dc_push),
       .dc_push_ctx        (dc_push_ctx),
       .wr_valid           (wr_valid),
@@ -776,13 +867,13 @@ module erf_flow_seq (
 
   // inputs the flow does not look at
   // The issuer takes a read group in every cycle after reset, which the bound checker asserts. The calibration unit
-  // takes fold mode, read index and ones count of sweep reads straight from the intake, and the stripe width serves
-  // the RAID step that this build does not run.
+  // takes fold mode, read index and ones count of sweep reads straight from the intake, and a member read's index is
+  // only its landing slot. The stripe width is the RAID unit's business.
   wire [31:0] unused_stripe_max;
   wire unused_inputs;
 
   assign unused_stripe_max = STRIPE_MAX;
-  assign unused_inputs = rg_ready ^ (^rd_done_fold) ^ (^rd_done_index) ^ (^rd_done_ones);
+  assign unused_inputs = rg_ready ^ (^rd_done_fold) ^ (^rd_done_index[4:1]) ^ (^rd_done_ones);
 
   // status and error causes
   assign err_set = {1'b0, bad_job, 4'd0};

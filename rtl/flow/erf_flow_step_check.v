@@ -21,8 +21,7 @@ module erf_flow_step_check (
   wire [`ERF_ITER_W-1:0] iter_limit = step_word[`ERF_STEP_ITER];
   wire [2:0] reads = step_word[`ERF_STEP_READS];
 
-  // RAID steps are refused until the RAID unit runs them
-  wire opcode_built = (opcode <= `ERF_OP_NEIGHBOR);
+  wire opcode_built = (opcode <= `ERF_OP_RAID);
 
   wire decodes = (opcode == `ERF_OP_HARD) || (opcode == `ERF_OP_SOFT) || (opcode == `ERF_OP_LLR_CAL) ||
       (opcode == `ERF_OP_RAID);

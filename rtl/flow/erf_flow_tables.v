@@ -4,6 +4,7 @@
 module erf_flow_tables (
     clk,
     rst,
+    rst_por,
     cfg_valid,
     cfg_write,
     cfg_addr,
@@ -21,7 +22,8 @@ module erf_flow_tables (
     retry_rd_data,
     retry_wr_en,
     retry_wr_addr,
-    retry_wr_data
+    retry_wr_data,
+    raid_steps
 );
 
   `include "erf_defs.vh"
@@ -44,6 +46,7 @@ module erf_flow_tables (
 
   input wire clk;
   input wire rst;
+  input wire rst_por;
   input wire cfg_valid;
   input wire cfg_write;
   input wire [13:0] cfg_addr;
@@ -62,6 +65,7 @@ module erf_flow_tables (
   input wire retry_wr_en;
   input wire [`ERF_RETRY_IDX_W-1:0] retry_wr_addr;
   input wire [`ERF_OFFSETS_W-1:0] retry_wr_data;
+  output wire [PROG_WORDS-1:0] raid_steps;
 
   reg [1:0] state_reg;
   reg write_reg;
@@ -185,6 +189,20 @@ module erf_flow_tables (
   );
 
   assign prog_rd_data = {prog_high_data, prog_low_data};
+
+  // RAID steps of every program, kept beside the program RAM so that an escalation finds the first one at once
+  // Like the programs, the marks survive the block reset and are cleared only at power-up.
+  reg [PROG_WORDS-1:0] raid_steps_reg;
+
+  always @(posedge clk) begin
+    if (rst_por) begin
+      raid_steps_reg <= {PROG_WORDS{1'b0}};
+    end else if (prog_cfg_wr && !prog_half) begin
+      raid_steps_reg[prog_cfg_addr] <= (wdata_reg[`ERF_STEP_OPCODE] == `ERF_OP_RAID);
+    end
+  end
+
+  assign raid_steps = raid_steps_reg;
 
   // offset sets in flops
   always @(posedge clk) begin

@@ -44,6 +44,10 @@ module erf_read_issue (
     rg_ptype,
     rg_block,
     rg_wl,
+    rg_chan1,
+    rg_die1,
+    rg_offsets1,
+    rg_buf1,
     budget_cut_valid,
     budget_cut_ctx,
     budget_cut_gen,
@@ -86,6 +90,7 @@ module erf_read_issue (
   localparam QUAR_W = 24;
   localparam [1:0] SERIES_SOFT = 2'd1;
   localparam [1:0] SERIES_SWEEP = 2'd2;
+  localparam [1:0] SERIES_PAIR = 2'd3;
   localparam [OFFSET_W:0] OFFSET_MAX = 9'sd127;
   localparam [OFFSET_W:0] OFFSET_MIN = -9'sd128;
 
@@ -131,6 +136,10 @@ module erf_read_issue (
   input wire [`ERF_PTYPE_W-1:0] rg_ptype;
   input wire [`ERF_BLOCK_W-1:0] rg_block;
   input wire [`ERF_WL_W-1:0] rg_wl;
+  input wire [CHAN_W-1:0] rg_chan1;
+  input wire [`ERF_DIE_W-1:0] rg_die1;
+  input wire [`ERF_OFFSETS_W-1:0] rg_offsets1;
+  input wire [`ERF_BUF_W-1:0] rg_buf1;
 
   output reg budget_cut_valid;
   output reg [CTX_W-1:0] budget_cut_ctx;
@@ -180,6 +189,10 @@ module erf_read_issue (
   reg [`ERF_PTYPE_W-1:0] pend_ptype_reg[0:CONTEXTS-1];
   reg [`ERF_BLOCK_W-1:0] pend_block_reg[0:CONTEXTS-1];
   reg [`ERF_WL_W-1:0] pend_wl_reg[0:CONTEXTS-1];
+  reg [CHAN_W-1:0] pend_chan1_reg[0:CONTEXTS-1];
+  reg [`ERF_DIE_W-1:0] pend_die1_reg[0:CONTEXTS-1];
+  reg [`ERF_OFFSETS_W-1:0] pend_offsets1_reg[0:CONTEXTS-1];
+  reg [`ERF_BUF_W-1:0] pend_buf1_reg[0:CONTEXTS-1];
 
   // budgets and outstanding reads per context
   reg [BUDGET_W-1:0] budget_reg[0:CONTEXTS-1];
@@ -379,8 +392,23 @@ module erf_read_issue (
   end
 
   // group fields, written only with a new group
+  // The second read of a stripe member pair takes its own die, offsets and buffer, which move into the first read's
+  // fields in the cycle after its grant. The grant reads them in that cycle, and the context is not granted again
+  // until the cycle after.
+  wire pair_shift = sel_issue && (sel_series == SERIES_PAIR) && !(rg_valid && (rg_ctx == sel_ctx_reg));
+
   always @(posedge clk) begin
+    if (pair_shift) begin
+      pend_chan_reg[sel_ctx_reg] <= pend_chan1_reg[sel_ctx_reg];
+      pend_die_reg[sel_ctx_reg] <= pend_die1_reg[sel_ctx_reg];
+      pend_offsets_reg[sel_ctx_reg] <= pend_offsets1_reg[sel_ctx_reg];
+      pend_buf_reg[sel_ctx_reg] <= pend_buf1_reg[sel_ctx_reg];
+    end
     if (rg_valid) begin
+      pend_chan1_reg[rg_ctx] <= rg_chan1;
+      pend_die1_reg[rg_ctx] <= rg_die1;
+      pend_offsets1_reg[rg_ctx] <= rg_offsets1;
+      pend_buf1_reg[rg_ctx] <= rg_buf1;
       pend_gen_reg[rg_ctx] <= rg_gen;
       pend_kind_reg[rg_ctx] <= rg_kind;
       pend_level_reg[rg_ctx] <= rg_level;

@@ -25,6 +25,11 @@ module erf_ldpc_ctrl #(
     dc_first,
     dc_defect,
     dc_output,
+    dc_member,
+    dc_parity,
+    dc_acc,
+    dc_index,
+    dc_src_acc,
     dd_valid,
     dd_ready,
     dd_ctx,
@@ -37,6 +42,7 @@ module erf_ldpc_ctrl #(
     dd_cnt01,
     dd_cnt10,
     dd_slot,
+    dd_folded,
     dec_buf_active,
     dec_busy,
     ob_req,
@@ -53,6 +59,9 @@ module erf_ldpc_ctrl #(
     cmd_offset,
     out_enable,
     out_slot,
+    cmd_src_acc,
+    cmd_acc,
+    cmd_index,
     iter_stop,
     fetch_start,
     fetch_flush,
@@ -129,7 +138,9 @@ module erf_ldpc_ctrl #(
   localparam [KIND_W-1:0] KIND_INIT = 2'd0;
   localparam [KIND_W-1:0] KIND_SYND = 2'd1;
   localparam [KIND_W-1:0] KIND_FINAL = 2'd2;
+  localparam [KIND_W-1:0] KIND_FOLD = 2'd3;
   localparam STAT_W = 32;
+  localparam MEMBER_W = 5;
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] S_IDLE = 4'd0;
@@ -142,6 +153,8 @@ module erf_ldpc_ctrl #(
   localparam [STATE_W-1:0] S_CRC = 4'd7;
   localparam [STATE_W-1:0] S_RESULT = 4'd8;
   localparam [STATE_W-1:0] S_ABORT = 4'd9;
+  localparam [STATE_W-1:0] S_FOLD = 4'd10;
+  localparam [STATE_W-1:0] S_FREE = 4'd11;
 
   localparam [`ERF_COL_W-1:0] LAST_COL = `ERF_BLOCK_COLS - 1;
   localparam [POS_W-1:0] LAST_POS = `ERF_LAYER_CIRCS - 1;
@@ -164,6 +177,11 @@ module erf_ldpc_ctrl #(
   input wire dc_first;
   input wire [1:0] dc_defect;
   input wire dc_output;
+  input wire dc_member;
+  input wire dc_parity;
+  input wire dc_acc;
+  input wire [MEMBER_W-1:0] dc_index;
+  input wire dc_src_acc;
   output wire dd_valid;
   input wire dd_ready;
   output wire [CTX_W-1:0] dd_ctx;
@@ -176,6 +194,7 @@ module erf_ldpc_ctrl #(
   output wire [`ERF_COUNT_W-1:0] dd_cnt01;
   output wire [`ERF_COUNT_W-1:0] dd_cnt10;
   output wire dd_slot;
+  output wire dd_folded;
   output wire [`ERF_BUFFERS-1:0] dec_buf_active;
   output wire dec_busy;
   output wire ob_req;
@@ -192,6 +211,9 @@ module erf_ldpc_ctrl #(
   output wire [1:0] cmd_offset;
   output wire out_enable;
   output wire out_slot;
+  output wire cmd_src_acc;
+  output wire cmd_acc;
+  output wire [MEMBER_W-1:0] cmd_index;
   output wire [ITER_W-1:0] iter_stop;
   output wire fetch_start;
   output wire fetch_flush;
@@ -270,6 +292,11 @@ module erf_ldpc_ctrl #(
   reg [1:0] defect_reg;
   reg output_reg;
   reg [1:0] offset_reg;
+  reg member_reg;
+  reg parity_reg;
+  reg acc_reg;
+  reg [MEMBER_W-1:0] index_reg;
+  reg src_acc_reg;
 
   // schedule
   reg abort_reg;
@@ -300,6 +327,7 @@ module erf_ldpc_ctrl #(
   reg crc_seen_reg;
   reg crc_ok_reg;
   reg cancel_reg;
+  reg folded_reg;
   reg stall_reg;
   reg [STAT_W-1:0] stalls_reg;
   reg [STAT_W-1:0] iters_total_reg;
@@ -312,6 +340,7 @@ module erf_ldpc_ctrl #(
   wire stall;
   wire init_issue;
   wire quiet;
+  wire member_good;
   wire iter_end;
   wire iter_holds;
   wire iter_counts;
@@ -342,6 +371,11 @@ module erf_ldpc_ctrl #(
       defect_reg <= dc_defect;
       output_reg <= dc_output;
       offset_reg <= dec_offset;
+      member_reg <= dc_member;
+      parity_reg <= dc_parity;
+      acc_reg <= dc_acc;
+      index_reg <= dc_index;
+      src_acc_reg <= dc_src_acc;
     end
   end
 
@@ -362,7 +396,7 @@ module erf_ldpc_ctrl #(
   assign issue = issue_ready && !board_query_pending;
   assign stall = issue_ready && board_query_pending;
   assign init_issue = (state_reg == S_INIT) && !abort_reg;
-  assign final_issue = (state_reg == S_FINAL) && !abort_reg;
+  assign final_issue = ((state_reg == S_FINAL) || (state_reg == S_FOLD)) && !abort_reg;
   assign pop = issue;
 
   assign board_query_col = head_col;
@@ -381,11 +415,11 @@ module erf_ldpc_ctrl #(
   // The APP memory registers its read address, so it gets the address of the next cycle: the column counter in the
   // final pass and the head of the prefetch queue otherwise. Abort only withholds the read enable.
   assign app_rd_en = issue || final_issue;
-  assign app_next_addr = (state_next == S_FINAL) ? col_next : next_head_col;
+  assign app_next_addr = ((state_next == S_FINAL) || (state_next == S_FOLD)) ? col_next : next_head_col;
 
-  // soft-buffer requests: initialization, first-iteration hard decisions, final pass
+  // soft-buffer requests: initialization, first-iteration hard decisions, final pass and member fold
   assign req_valid = init_issue || final_issue || (issue && iss_zero);
-  assign req_kind = init_issue ? KIND_INIT : final_issue ? KIND_FINAL : KIND_SYND;
+  assign req_kind = init_issue ? KIND_INIT : !final_issue ? KIND_SYND : (state_reg == S_FOLD) ? KIND_FOLD : KIND_FINAL;
   assign req_col = (init_issue || final_issue) ? col_reg : head_col;
   assign req_shift = head_shift;
   assign req_last = (head_pos == LAST_POS);
@@ -393,7 +427,7 @@ module erf_ldpc_ctrl #(
   // column counter of initialization and final pass
   always @* begin
     col_next = col_reg;
-    if (accept || (state_reg == S_DRAIN) || (state_reg == S_SLOT)) begin
+    if (accept || (state_reg == S_DRAIN) || (state_reg == S_SLOT) || (state_reg == S_FLUSH) || (state_reg == S_CRC)) begin
       col_next = {`ERF_COL_W{1'b0}};
     end else if (init_issue || final_issue) begin
       col_next = col_reg + 1'b1;
@@ -524,16 +558,27 @@ module erf_ldpc_ctrl #(
     end
   end
 
+  // member folded in, the last column issued
+  always @(posedge clk) begin
+    if (rst || accept) begin
+      folded_reg <= 1'b0;
+    end else if ((state_reg == S_FOLD) && (col_reg == LAST_COL) && !abort_reg) begin
+      folded_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       cancel_reg <= 1'b0;
     end else begin
-      cancel_reg <= slot_held_reg && !cancel_reg && (state_reg == S_ABORT) && quiet;
+      cancel_reg <= slot_held_reg && !cancel_reg && ((state_reg == S_ABORT) || (state_reg == S_FREE)) && quiet;
     end
   end
 
   // decode state
+  // A member's slot only carries its CRC check, so it is handed back once the member is folded in.
   assign quiet = !pipe_busy && !p2_active_reg && !final_busy;
+  assign member_good = converged_reg && (parity_reg || crc_ok_reg);
 
   always @* begin
     state_next = state_reg;
@@ -576,11 +621,33 @@ module erf_ldpc_ctrl #(
       end
       S_FLUSH: begin
         if (quiet) begin
-          state_next = slot_held_reg ? S_CRC : S_RESULT;
+          if (slot_held_reg) begin
+            state_next = S_CRC;
+          end else if (member_reg && converged_reg && parity_reg) begin
+            state_next = S_FOLD;
+          end else begin
+            state_next = S_RESULT;
+          end
         end
       end
       S_CRC: begin
         if (crc_seen_reg) begin
+          if (!member_reg) begin
+            state_next = S_RESULT;
+          end else if (member_good) begin
+            state_next = S_FOLD;
+          end else begin
+            state_next = S_FREE;
+          end
+        end
+      end
+      S_FOLD: begin
+        if (col_reg == LAST_COL) begin
+          state_next = S_FREE;
+        end
+      end
+      S_FREE: begin
+        if (quiet && !slot_held_reg && !cancel_reg) begin
           state_next = S_RESULT;
         end
       end
@@ -650,6 +717,9 @@ module erf_ldpc_ctrl #(
   assign cmd_offset = offset_reg;
   assign out_enable = slot_held_reg;
   assign out_slot = slot_reg;
+  assign cmd_src_acc = src_acc_reg;
+  assign cmd_acc = acc_reg;
+  assign cmd_index = index_reg;
 
   // ports
   assign ob_req = (state_reg == S_SLOT) && !abort_reg;
@@ -665,8 +735,9 @@ module erf_ldpc_ctrl #(
   assign dd_cnt01 = cnt01;
   assign dd_cnt10 = cnt10;
   assign dd_slot = slot_reg;
+  assign dd_folded = folded_reg;
   assign dec_busy = (state_reg != S_IDLE);
-  assign dec_buf_active = (state_reg == S_IDLE) ? {`ERF_BUFFERS{1'b0}}
+  assign dec_buf_active = ((state_reg == S_IDLE) || src_acc_reg) ? {`ERF_BUFFERS{1'b0}}
                         : ((4'b0001 << buf_reg)
                            | ((llr_sel_reg == `ERF_LLR_NEIGHBOR) ? (4'b0001 << nbuf_reg) : 4'b0000));
 

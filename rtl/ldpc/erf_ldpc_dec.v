@@ -7,7 +7,8 @@
 module erf_ldpc_dec #(
     parameter CIRC = 256,
     parameter CONTEXTS = 32,
-    parameter SOFT_BITS = 3
+    parameter SOFT_BITS = 3,
+    parameter RAID = 0
 ) (
     clk,
     rst,
@@ -34,6 +35,11 @@ module erf_ldpc_dec #(
     dc_first,
     dc_defect,
     dc_output,
+    dc_member,
+    dc_parity,
+    dc_acc,
+    dc_index,
+    dc_src_acc,
     dd_valid,
     dd_ready,
     dd_ctx,
@@ -46,6 +52,7 @@ module erf_ldpc_dec #(
     dd_cnt01,
     dd_cnt10,
     dd_slot,
+    dd_folded,
     dec_buf_active,
     dec_busy,
     sb_rd_valid,
@@ -80,6 +87,17 @@ module erf_ldpc_dec #(
     ob_cancel,
     ob_crc_valid,
     ob_crc_ok,
+    fold_valid,
+    fold_acc,
+    fold_ctx,
+    fold_gen,
+    fold_index,
+    fold_col,
+    fold_data,
+    acc_rd_valid,
+    acc_rd_acc,
+    acc_rd_col,
+    acc_rd_bits,
     stat_stalls,
     stat_iters
 );
@@ -99,6 +117,7 @@ module erf_ldpc_dec #(
   localparam SHIFT_W = (Z > 1) ? $clog2(Z) : 1;
   localparam Q_W = Z * APP_W + Z + `ERF_COL_W + SHIFT_W;
   localparam STAT_W = 32;
+  localparam MEMBER_W = 5;
 
   input wire clk;
   input wire rst;
@@ -125,6 +144,11 @@ module erf_ldpc_dec #(
   input wire dc_first;
   input wire [1:0] dc_defect;
   input wire dc_output;
+  input wire dc_member;
+  input wire dc_parity;
+  input wire dc_acc;
+  input wire [MEMBER_W-1:0] dc_index;
+  input wire dc_src_acc;
   output wire dd_valid;
   input wire dd_ready;
   output wire [CTX_W-1:0] dd_ctx;
@@ -137,6 +161,7 @@ module erf_ldpc_dec #(
   output wire [`ERF_COUNT_W-1:0] dd_cnt01;
   output wire [`ERF_COUNT_W-1:0] dd_cnt10;
   output wire dd_slot;
+  output wire dd_folded;
   output wire [`ERF_BUFFERS-1:0] dec_buf_active;
   output wire dec_busy;
   output wire sb_rd_valid;
@@ -171,6 +196,17 @@ module erf_ldpc_dec #(
   output wire ob_cancel;
   input wire ob_crc_valid;
   input wire ob_crc_ok;
+  output wire fold_valid;
+  output wire fold_acc;
+  output wire [CTX_W-1:0] fold_ctx;
+  output wire [G-1:0] fold_gen;
+  output wire [MEMBER_W-1:0] fold_index;
+  output wire [`ERF_COL_W-1:0] fold_col;
+  output wire [Z-1:0] fold_data;
+  output wire acc_rd_valid;
+  output wire acc_rd_acc;
+  output wire [`ERF_COL_W-1:0] acc_rd_col;
+  input wire [Z-1:0] acc_rd_bits;
   output wire [STAT_W-1:0] stat_stalls;
   output wire [STAT_W-1:0] stat_iters;
 
@@ -311,6 +347,61 @@ module erf_ldpc_dec #(
 
   assign pipe_busy = pass1_busy || pass2_busy || channel_busy || synd_busy;
 
+  // RAID fields of the command, unused in a build without the RAID unit
+  wire raid_member;
+  wire raid_parity;
+  wire raid_acc;
+  wire [MEMBER_W-1:0] raid_index;
+  wire raid_src_acc;
+  wire cmd_src_acc;
+  wire cmd_acc;
+  wire [MEMBER_W-1:0] cmd_index;
+  wire final_tally;
+  wire col_rd_valid;
+  wire [Z*SB-1:0] col_bins;
+  wire [Z-1:0] col_nbits;
+  reg [Z*SB-1:0] acc_bins;
+  integer b;
+
+  generate
+    if (RAID != 0) begin : g_raid
+      assign raid_member = dc_member;
+      assign raid_parity = dc_parity;
+      assign raid_acc = dc_acc;
+      assign raid_index = dc_index;
+      assign raid_src_acc = dc_src_acc;
+    end else begin : g_no_raid
+      assign raid_member = 1'b0;
+      assign raid_parity = 1'b0;
+      assign raid_acc = 1'b0;
+      assign raid_index = {MEMBER_W{1'b0}};
+      assign raid_src_acc = 1'b0;
+      wire unused_raid;
+      assign unused_raid = &{1'b0, dc_member, dc_parity, dc_acc, dc_index, dc_src_acc, acc_rd_bits};
+    end
+  endgenerate
+
+  // column reads go to the soft assembler, or to the accumulator for a rebuilt page with one read per cell
+  always @* begin
+    acc_bins = {(Z * SB) {1'b0}};
+    for (b = 0; b < Z; b = b + 1) begin
+      acc_bins[b*SB] = acc_rd_bits[b];
+    end
+  end
+
+  assign sb_rd_valid = col_rd_valid && !cmd_src_acc;
+  assign acc_rd_valid = col_rd_valid && cmd_src_acc;
+  assign acc_rd_acc = cmd_acc;
+  assign acc_rd_col = sb_rd_col;
+  assign col_bins = cmd_src_acc ? acc_bins : sb_rd_bins;
+  assign col_nbits = cmd_src_acc ? {Z{1'b0}} : sb_rd_nbits;
+
+  // member fold
+  assign fold_acc = cmd_acc;
+  assign fold_ctx = dd_ctx;
+  assign fold_gen = dd_gen;
+  assign fold_index = cmd_index;
+
   // Memory ports stay idle in reset, whatever state the pipeline registers start in.
   wire app_rd_live = app_rd_en && !rst;
   wire init_wr_live = init_wr_valid && !rst;
@@ -405,6 +496,11 @@ module erf_ldpc_dec #(
       .dc_first           (dc_first),
       .dc_defect          (dc_defect),
       .dc_output          (dc_output),
+      .dc_member          (raid_member),
+      .dc_parity          (raid_parity),
+      .dc_acc             (raid_acc),
+      .dc_index           (raid_index),
+      .dc_src_acc         (raid_src_acc),
       .dd_valid           (dd_valid),
       .dd_ready           (dd_ready),
       .dd_ctx             (dd_ctx),
@@ -417,6 +513,7 @@ module erf_ldpc_dec #(
       .dd_cnt01           (dd_cnt01),
       .dd_cnt10           (dd_cnt10),
       .dd_slot            (dd_slot),
+      .dd_folded          (dd_folded),
       .dec_buf_active     (dec_buf_active),
       .dec_busy           (dec_busy),
       .ob_req             (ob_req),
@@ -433,6 +530,9 @@ module erf_ldpc_dec #(
       .cmd_offset         (cmd_offset),
       .out_enable         (out_enable),
       .out_slot           (out_slot),
+      .cmd_src_acc        (cmd_src_acc),
+      .cmd_acc            (cmd_acc),
+      .cmd_index          (cmd_index),
       .iter_stop          (iter_stop),
       .fetch_start        (fetch_start),
       .fetch_flush        (fetch_flush),
@@ -530,12 +630,12 @@ module erf_ldpc_dec #(
       .req_col      (req_col),
       .req_shift    (req_shift),
       .req_last     (req_last),
-      .sb_rd_valid  (sb_rd_valid),
+      .sb_rd_valid  (col_rd_valid),
       .sb_rd_buf    (sb_rd_buf),
       .sb_rd_nbuf   (sb_rd_nbuf),
       .sb_rd_col    (sb_rd_col),
-      .sb_rd_bins   (sb_rd_bins),
-      .sb_rd_nbits  (sb_rd_nbits),
+      .sb_rd_bins   (col_bins),
+      .sb_rd_nbits  (col_nbits),
       .map_valid    (map_valid),
       .map_sel      (map_sel),
       .map_buf      (map_buf),
@@ -684,9 +784,10 @@ module erf_ldpc_dec #(
       .output_slot  (out_slot),
       .app_rd_data  (app_rd_data),
       .bins_valid   (bins_valid && (bins_kind == 2'd2)),
+      .fold_in      (bins_valid && (bins_kind == 2'd3)),
       .bins_col     (bins_col),
       .soft_bins    (soft_bins),
-      .tally_valid  (tally_valid),
+      .tally_valid  (final_tally),
       .tally_start  (tally_start),
       .tally_col    (tally_col),
       .tally_dec    (tally_dec),
@@ -694,11 +795,16 @@ module erf_ldpc_dec #(
       .ob_wr_slot   (ob_wr_slot),
       .ob_wr_col    (ob_wr_col),
       .ob_wr_data   (ob_wr_data),
+      .fold_valid   (fold_valid),
+      .fold_col     (fold_col),
+      .fold_data    (fold_data),
       .cnt01        (cnt01),
       .cnt10        (cnt10),
       .busy         (final_busy)
   );
 
+  // A rebuilt page has no soft buffer, so its final pass leaves every tally alone.
+  assign tally_valid = final_tally && !cmd_src_acc;
   assign tally_buf = cmd_buf;
   assign tally_defect = cmd_defect;
   assign tally_bins = soft_bins;

@@ -18,6 +18,7 @@ module erf_ldpc_final #(
     output_slot,
     app_rd_data,
     bins_valid,
+    fold_in,
     bins_col,
     soft_bins,
     tally_valid,
@@ -28,6 +29,9 @@ module erf_ldpc_final #(
     ob_wr_slot,
     ob_wr_col,
     ob_wr_data,
+    fold_valid,
+    fold_col,
+    fold_data,
     cnt01,
     cnt10,
     busy
@@ -49,6 +53,7 @@ module erf_ldpc_final #(
   input wire output_slot;
   input wire [Z*APP_W-1:0] app_rd_data;
   input wire bins_valid;
+  input wire fold_in;
   input wire [`ERF_COL_W-1:0] bins_col;
   input wire [Z*SB-1:0] soft_bins;
   output wire tally_valid;
@@ -59,6 +64,9 @@ module erf_ldpc_final #(
   output wire ob_wr_slot;
   output wire [6:0] ob_wr_col;
   output wire [Z-1:0] ob_wr_data;
+  output wire fold_valid;
+  output wire [`ERF_COL_W-1:0] fold_col;
+  output wire [Z-1:0] fold_data;
   output wire [`ERF_COUNT_W-1:0] cnt01;
   output wire [`ERF_COUNT_W-1:0] cnt10;
   output wire busy;
@@ -106,6 +114,11 @@ module erf_ldpc_final #(
   assign ob_wr_slot = output_slot;
   assign ob_wr_col = bins_col[6:0];
   assign ob_wr_data = decision_reg[4];
+
+  // member fold, the second pass over the same decisions
+  assign fold_valid = fold_in && !kill;
+  assign fold_col = bins_col;
+  assign fold_data = decision_reg[4];
 
   // corrections against the channel hard decisions
   always @* begin

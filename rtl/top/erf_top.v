@@ -105,6 +105,10 @@ module erf_top #(
   wire        cfg_ready_stats;
   wire [31:0] cfg_rdata_stats;
   wire        cfg_error_stats;
+  wire        cfg_valid_raid;
+  wire        cfg_ready_raid;
+  wire [31:0] cfg_rdata_raid;
+  wire        cfg_error_raid;
 
   // settings
   wire        ctrl_enable;
@@ -165,6 +169,10 @@ module erf_top #(
   wire [`ERF_PTYPE_W-1:0]   rg_ptype;
   wire [`ERF_BLOCK_W-1:0]   rg_block;
   wire [`ERF_WL_W-1:0]      rg_wl;
+  wire [`ERF_CHAN_W-1:0]    rg_chan1;
+  wire [`ERF_DIE_W-1:0]     rg_die1;
+  wire [`ERF_OFFSETS_W-1:0] rg_offsets1;
+  wire [`ERF_BUF_W-1:0]     rg_buf1;
   wire                      budget_cut_valid;
   wire [CTX_W-1:0]          budget_cut_ctx;
   wire [GEN_W-1:0]          budget_cut_gen;
@@ -233,6 +241,11 @@ module erf_top #(
   wire                      dc_first;
   wire [1:0]                dc_defect;
   wire                      dc_output;
+  wire                      dc_member;
+  wire                      dc_parity;
+  wire                      dc_acc;
+  wire [4:0]                dc_index;
+  wire                      dc_src_acc;
   wire                      dd_valid;
   wire                      dd_ready;
   wire [CTX_W-1:0]          dd_ctx;
@@ -245,6 +258,44 @@ module erf_top #(
   wire [15:0]               dd_cnt01;
   wire [15:0]               dd_cnt10;
   wire                      dd_slot;
+  wire                      dd_folded;
+
+  // RAID unit
+  wire                      rc_valid;
+  wire [1:0]                rc_kind;
+  wire [CTX_W-1:0]          rc_ctx;
+  wire [GEN_W-1:0]          rc_gen;
+  wire                      rc_acc;
+  wire [4:0]                rc_index;
+  wire [`ERF_CHAN_W-1:0]    rc_chan;
+  wire [`ERF_DIE_W-1:0]     rc_die;
+  wire [`ERF_PLANE_W-1:0]   rc_plane;
+  wire [`ERF_PTYPE_W-1:0]   rc_ptype;
+  wire [`ERF_BUDGET_W-1:0]  rc_left;
+  wire                      re_valid;
+  wire [CTX_W-1:0]          re_ctx;
+  wire [GEN_W-1:0]          re_gen;
+  wire                      re_member;
+  wire [1:0]                re_answer;
+  wire                      re_acc;
+  wire                      re_none;
+  wire [4:0]                re_index;
+  wire [`ERF_CHAN_W-1:0]    re_chan;
+  wire [`ERF_DIE_W-1:0]     re_die;
+  wire                      re_parity;
+  wire [`ERF_PLANE_W-1:0]   re_plane;
+  wire [`ERF_PTYPE_W-1:0]   re_ptype;
+  wire                      fold_valid;
+  wire                      fold_acc;
+  wire [CTX_W-1:0]          fold_ctx;
+  wire [GEN_W-1:0]          fold_gen;
+  wire [4:0]                fold_index;
+  wire [`ERF_COL_W-1:0]     fold_col;
+  wire [CIRC-1:0]           fold_data;
+  wire                      acc_rd_valid;
+  wire                      acc_rd_acc;
+  wire [`ERF_COL_W-1:0]     acc_rd_col;
+  wire [CIRC-1:0]           acc_rd_bits;
   wire [`ERF_BUFFERS-1:0]   dec_buf_active;
   wire [31:0]               dec_stall_count;
   wire [31:0]               dec_iter_count;
@@ -393,6 +444,10 @@ module erf_top #(
       .cfg_ready_stats  (cfg_ready_stats),
       .cfg_rdata_stats  (cfg_rdata_stats),
       .cfg_error_stats  (cfg_error_stats),
+      .cfg_valid_raid   (cfg_valid_raid),
+      .cfg_ready_raid   (cfg_ready_raid),
+      .cfg_rdata_raid   (cfg_rdata_raid),
+      .cfg_error_raid   (cfg_error_raid),
       .ctrl_enable      (ctrl_enable),
       .table_valid      (table_valid),
       .cap              (cap),
@@ -425,6 +480,7 @@ module erf_top #(
   ) u_flow (
       .clk             (clk),
       .rst             (rst),
+      .rst_por         (rst_por),
       .s_job_tvalid    (s_job_tvalid),
       .s_job_tready    (s_job_tready),
       .s_job_tdata     (s_job_tdata),
@@ -470,6 +526,10 @@ module erf_top #(
       .rg_ptype        (rg_ptype),
       .rg_block        (rg_block),
       .rg_wl           (rg_wl),
+      .rg_chan1        (rg_chan1),
+      .rg_die1         (rg_die1),
+      .rg_offsets1     (rg_offsets1),
+      .rg_buf1         (rg_buf1),
       .budget_cut_valid(budget_cut_valid),
       .budget_cut_ctx  (budget_cut_ctx),
       .budget_cut_gen  (budget_cut_gen),
@@ -500,6 +560,11 @@ module erf_top #(
       .dc_first        (dc_first),
       .dc_defect       (dc_defect),
       .dc_output       (dc_output),
+      .dc_member       (dc_member),
+      .dc_parity       (dc_parity),
+      .dc_acc          (dc_acc),
+      .dc_index        (dc_index),
+      .dc_src_acc      (dc_src_acc),
       .dd_valid        (dd_valid),
       .dd_ready        (dd_ready),
       .dd_ctx          (dd_ctx),
@@ -512,6 +577,7 @@ module erf_top #(
       .dd_cnt01        (dd_cnt01),
       .dd_cnt10        (dd_cnt10),
       .dd_slot         (dd_slot),
+      .dd_folded       (dd_folded),
       .wr_valid        (wr_valid),
       .wr_ready        (wr_ready),
       .wr_ctx          (wr_ctx),
@@ -560,6 +626,22 @@ module erf_top #(
       .llr_rsp_valid   (llr_rsp_valid),
       .llr_rsp_ctx     (llr_rsp_ctx),
       .llr_rsp_gen     (llr_rsp_gen),
+      .rc_valid        (rc_valid),
+      .rc_kind         (rc_kind),
+      .rc_ctx          (rc_ctx),
+      .rc_gen          (rc_gen),
+      .rc_acc          (rc_acc),
+      .rc_index        (rc_index),
+      .rc_chan         (rc_chan),
+      .rc_die          (rc_die),
+      .rc_plane        (rc_plane),
+      .rc_ptype        (rc_ptype),
+      .rc_left         (rc_left),
+      .re_valid        (re_valid),
+      .re_ctx          (re_ctx),
+      .re_gen          (re_gen),
+      .re_data         ({re_member, re_answer, re_acc, re_none, re_index, re_chan, re_die, re_parity, re_plane,
+                         re_ptype}),
       .buf_wait        (buf_wait)
   );
 
@@ -661,6 +743,10 @@ module erf_top #(
       .rg_ptype         (rg_ptype),
       .rg_block         (rg_block),
       .rg_wl            (rg_wl),
+      .rg_chan1         (rg_chan1),
+      .rg_die1          (rg_die1),
+      .rg_offsets1      (rg_offsets1),
+      .rg_buf1          (rg_buf1),
       .budget_cut_valid (budget_cut_valid),
       .budget_cut_ctx   (budget_cut_ctx),
       .budget_cut_gen   (budget_cut_gen),
@@ -812,7 +898,8 @@ module erf_top #(
   erf_ldpc_dec #(
       .CIRC     (CIRC),
       .CONTEXTS (CONTEXTS),
-      .SOFT_BITS(SOFT_BITS)
+      .SOFT_BITS(SOFT_BITS),
+      .RAID     (1)
   ) u_dec (
       .clk           (clk),
       .rst           (rst),
@@ -839,6 +926,11 @@ module erf_top #(
       .dc_first      (dc_first),
       .dc_defect     (dc_defect),
       .dc_output     (dc_output),
+      .dc_member     (dc_member),
+      .dc_parity     (dc_parity),
+      .dc_acc        (dc_acc),
+      .dc_index      (dc_index),
+      .dc_src_acc    (dc_src_acc),
       .dd_valid      (dd_valid),
       .dd_ready      (dd_ready),
       .dd_ctx        (dd_ctx),
@@ -851,6 +943,7 @@ module erf_top #(
       .dd_cnt01      (dd_cnt01),
       .dd_cnt10      (dd_cnt10),
       .dd_slot       (dd_slot),
+      .dd_folded     (dd_folded),
       .dec_buf_active(dec_buf_active),
       .dec_busy      (dec_busy),
       .stat_stalls   (dec_stall_count),
@@ -886,10 +979,75 @@ module erf_top #(
       .ob_wr_data    (ob_wr_data),
       .ob_cancel     (ob_cancel),
       .ob_crc_valid  (ob_crc_valid),
-      .ob_crc_ok     (ob_crc_ok)
+      .ob_crc_ok     (ob_crc_ok),
+      .fold_valid    (fold_valid),
+      .fold_acc      (fold_acc),
+      .fold_ctx      (fold_ctx),
+      .fold_gen      (fold_gen),
+      .fold_index    (fold_index),
+      .fold_col      (fold_col),
+      .fold_data     (fold_data),
+      .acc_rd_valid  (acc_rd_valid),
+      .acc_rd_acc    (acc_rd_acc),
+      .acc_rd_col    (acc_rd_col),
+      .acc_rd_bits   (acc_rd_bits)
   );
 
   // output buffer
+  // RAID unit
+  erf_raid #(
+      .CIRC      (CIRC),
+      .CONTEXTS  (CONTEXTS),
+      .STRIPE_MAX(STRIPE_MAX)
+  ) u_raid (
+      .clk         (clk),
+      .rst         (rst),
+      .cfg_valid   (cfg_valid_raid),
+      .cfg_write   (cfg_write),
+      .cfg_addr    (cfg_addr),
+      .cfg_wdata   (cfg_wdata),
+      .cfg_ready   (cfg_ready_raid),
+      .cfg_rdata   (cfg_rdata_raid),
+      .cfg_error   (cfg_error_raid),
+      .map_loaded  (table_valid[6]),
+      .ctx_gen     (ctx_gen),
+      .rc_valid    (rc_valid),
+      .rc_kind     (rc_kind),
+      .rc_ctx      (rc_ctx),
+      .rc_gen      (rc_gen),
+      .rc_acc      (rc_acc),
+      .rc_index    (rc_index),
+      .rc_chan     (rc_chan),
+      .rc_die      (rc_die),
+      .rc_plane    (rc_plane),
+      .rc_ptype    (rc_ptype),
+      .rc_left     (rc_left),
+      .re_valid    (re_valid),
+      .re_ctx      (re_ctx),
+      .re_gen      (re_gen),
+      .re_member   (re_member),
+      .re_answer   (re_answer),
+      .re_acc      (re_acc),
+      .re_none     (re_none),
+      .re_index    (re_index),
+      .re_chan     (re_chan),
+      .re_die      (re_die),
+      .re_parity   (re_parity),
+      .re_plane    (re_plane),
+      .re_ptype    (re_ptype),
+      .fold_valid  (fold_valid),
+      .fold_acc    (fold_acc),
+      .fold_ctx    (fold_ctx),
+      .fold_gen    (fold_gen),
+      .fold_index  (fold_index),
+      .fold_col    (fold_col),
+      .fold_data   (fold_data),
+      .acc_rd_valid(acc_rd_valid),
+      .acc_rd_acc  (acc_rd_acc),
+      .acc_rd_col  (acc_rd_col),
+      .acc_rd_bits (acc_rd_bits)
+  );
+
   erf_obuf #(
       .CIRC(CIRC)
   ) u_obuf (
