@@ -49,14 +49,14 @@ A table access goes to the unit that owns the window as a one-cycle ``cfg_valid_
      - threshold calibration (bias table)
    * - 0x2000 to 0x3FFF
      - decoder (code table, both passes)
-   * - 0x4000 to 0x7FFF
-     - stripe map, PSLVERR in this build
-   * - 0x0C00 to 0x0FFF, 0xC000 to 0xFFFF
+   * - 0x4000 to 0x5FFF
+     - RAID unit (stripe group and member tables)
+   * - 0x0C00 to 0x0FFF, 0x6000 to 0x7FFF, 0xC000 to 0xFFFF
      - PSLVERR
 
 A unit answers for every word of its window, so a hole inside a window is refused by the unit with ``cfg_error``. Writes
-with ``PSTRB`` other than all ones, writes to ``ID``, ``CONFIG``, ``STATUS`` and ``CYCLE``, and every access in the
-stripe window or a hole are refused by the register block itself and never reach a unit.
+with ``PSTRB`` other than all ones, writes to ``ID``, ``CONFIG``, ``STATUS`` and ``CYCLE``, and every access in a
+hole between windows are refused by the register block itself and never reach a unit.
 
 A code-table write that the decoder accepts clears ``TABLE_VALID`` bit 0. One that the decoder refuses changes nothing,
 in line with the rule that a refused code-table write changes nothing.

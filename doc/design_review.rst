@@ -48,8 +48,8 @@ and where it stands. A test named here as planned is not written yet, and the ro
      - high
      - A raw XOR of 30 noisy members carries about 3 % errors, beyond the code.
      - Every member is hard-decoded before its corrected codeword is folded in.
-     - planned: a width-31 rebuild with every member at a raw error rate of 1e-3
-     - RAID not built
+     - ``top_dr5_raid_noisy_members`` (width 31, every member at a raw error rate of about 1e-3)
+     - passes
    * - DR-6
      - high
      - After a block reset a pre-reset response landed on a tag that a new job had taken.
@@ -66,14 +66,15 @@ and where it stands. A test named here as planned is not written yet, and the ro
      - high
      - The budget was checked at step start only, so re-reads and reruns could pass it.
      - The issuer checks the budget before every read, and a rerun is checked at its full read count.
-     - ``top_dr8_budget``, ``top_dr8_soft_faults`` (short packet in an extension at the budget limit); a member re-read at the budget limit is planned with RAID
+     - ``top_dr8_budget``, ``top_dr8_soft_faults`` (short packet in an extension at the budget limit), ``top_dr8_raid_member_budget`` (member re-read at the budget limit)
      - passes
    * - DR-9
      - high
      - The stripe map held one die too few, so a rebuild missed a survivor or read the dead die.
      - The map holds ``STRIPE_MAX + 1`` dies and skips the job's own die. A job whose die is not in its group is a bad job.
-     - planned: rebuilds at widths 4 and 31 with the failed die first and last
-     - RAID not built
+     - ``top_dr9_raid_width4``, ``top_dr9_raid_width4_reverse``, ``top_dr9_raid_width31`` (failed die first and last),
+       ``top_dr9_raid_not_in_group``
+     - passes
    * - DR-10
      - high
      - A layer order tuned for one layer still stalled about 8 cycles per transition, 7,250 cycles for ten iterations.
@@ -99,8 +100,9 @@ and where it stands. A test named here as planned is not written yet, and the ro
        other data members as rebuilt.
      - The final pass only checks a member. A second pass folds it in after zero syndrome and, except for parity, a good
        CRC.
-     - planned: a parity member that fails its first decode and is read again, with the rebuilt page checked
-     - RAID not built, rule in the specification
+     - ``top_r2_1_raid_member_reread`` (a parity member and a data member that fail their first decode), the bound
+       check that no member is folded before a good decode
+     - passes
    * - R2-2
      - high
      - A block reset in the middle of a DRAM burst left the fabric owed beats, which the next job's data then filled.
@@ -119,8 +121,9 @@ and where it stands. A test named here as planned is not written yet, and the ro
      - medium
      - A rebuild queued again for landing buffers in every member round and could wait behind many ordinary jobs.
      - A rebuild keeps its landing buffers until its last member is folded in.
-     - planned: a width-31 rebuild with every context busy
-     - RAID not built, rule in the specification
+     - ``top_raid_queue`` (three rebuilds for two accumulators), the bound check that a folding rebuild holds its two
+       landing buffers; a width-31 rebuild with every context busy is not run
+     - passes
    * - R2-5
      - medium
      - Signing the bias by each threshold's direction moved some thresholds of a multi-threshold page the wrong way.

@@ -38,7 +38,7 @@ The modules are:
    * - ``erf_flow_alloc``
      - soft-buffer allocator
    * - ``erf_flow_tables``
-     - program RAM, offset-set table, retry-state RAM and their configuration window
+     - program RAM, offset-set table, retry-state RAM and their configuration window, and the marks of RAID steps
    * - ``erf_flow_step_check``
      - step word check, used at program write and again at step start
 
@@ -207,8 +207,9 @@ A hard retry job passes through the engine as follows (the numbers are the event
 6. Write-done event: the job ends as corrected, and the offsets are written back to retry state.
 7. Completion event: the record is turned into the 256-bit completion request.
 
-A step word that fails its check when the step starts ends the job as a bad job with the reason *bad step*. RAID steps
-(opcode 6) are refused at program write in this build, as are soft steps of more reads than ``SOFT_BITS`` holds.
+A step word that fails its check when the step starts ends the job as a bad job with the reason *bad step*. Soft steps
+of more reads than ``SOFT_BITS`` holds are refused at program write. The RAID step and the dead-die jump to it are
+described in *RAID unit*.
 
 Soft reads, sweeps, neighbor reads and calibration
 --------------------------------------------------

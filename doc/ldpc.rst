@@ -250,6 +250,22 @@ stays high until ``ob_gnt``) and writes the 128 information columns to it during
 ``ob_crc_valid``, which may come before the final pass ends. ``dd_crc_ok`` is the reported CRC result. On a bad CRC the
 output buffer frees the slot itself.
 
+Stripe members and rebuilt pages
+--------------------------------
+
+A member decode (``dc_member``) checks the member like any other decode. The parity member (``dc_parity``) comes without
+``dc_output`` and is judged on convergence alone, and every other member takes an output slot only for its CRC. When the
+member counts, the decoder runs a second pass of 144 cycles (state ``S_FOLD``) over the same APP memory, and the
+decisions leave on the fold port to accumulator ``dc_acc`` with the member's index. The slot is then cancelled, because
+nothing is written to DRAM, and the result reports ``dd_folded`` with ``dd_crc_ok`` low, so a stale member result never
+looks like one that holds a slot. A member that does not count goes straight to the release state and reports no fold.
+
+A rebuilt decode (``dc_src_acc``) sends its column reads to the RAID unit instead of the soft assembler. The RAID unit
+answers with one bit per cell two cycles later, like the soft assembler, and the decoder turns each bit into a bin of
+one read. The rebuilt page has no soft buffer, so its final pass leaves the tallies alone and ``dec_buf_active`` stays
+low. All of this sits behind the parameter ``RAID``, which ``erf_top`` sets. The unit testbench leaves it at 0, where the
+new command fields are ignored.
+
 Abort
 -----
 

@@ -35,7 +35,8 @@ Configuration bus
 A unit answers every request exactly once, also for addresses in its window that hold nothing (with ``cfg_error``).
 
 Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_map`` owns the LLR tables and defect bitmaps;
-``erf_thr_cal`` owns the bias table; ``erf_ldpc_dec`` owns both code-table windows; ``erf_raid`` will own the stripe map.
+``erf_thr_cal`` owns the bias table; ``erf_ldpc_dec`` owns both code-table windows; ``erf_raid`` owns the stripe map
+(``cfg_valid_raid``, 0x4000 to 0x5FFF).
 
 Settings from ``erf_regs`` are plain wires: ``ctrl_enable``, ``table_valid[8]``, ``cap[16*6]``, ``erased_limit[16]``,
 ``zero_limit[16]``, ``synd_limit[16]``, ``dec_offset[2]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
@@ -67,13 +68,17 @@ Flow sequencer and read issuer
    rg_fold                flow -> issue  2       ERF_FOLD_*
    rg_own_page            flow -> issue  1       classify erased and all-zero
    rg_chan, rg_die, rg_plane, rg_ptype, rg_block, rg_wl   page address
+   rg_chan1, rg_die1      flow -> issue  4, 3    second read of a member pair
+   rg_offsets1, rg_buf1   flow -> issue  32, 2
    budget_cut_valid       issue -> flow  1       event: a group was cut because a read would pass the budget
    budget_cut_ctx         issue -> flow  CTX_W
    budget_cut_gen         issue -> flow  G
 
 Read ``i`` of a soft series is a page read at the center offsets plus ``delta * k`` on every slot, with ``k`` = 0, +1, -1, +2,
 -2, +3, -3 for ``i`` = 0 to 6. Read ``i`` of a sweep series is a level sense at the center plus ``delta * (i - 8)`` on slot 0.
-A single read is read 0 at the center. The issuer records the read index in the tag entry.
+A single read is read 0 at the center. The issuer records the read index in the tag entry. A member pair (series 3,
+two reads) reads the first member at ``rg_chan``, ``rg_die``, ``rg_offsets`` into ``rg_buf`` and the second at
+``rg_chan1``, ``rg_die1``, ``rg_offsets1`` into ``rg_buf1``, with read indices 0 and 1, which are the landing slots.
 
 Intake and flow sequencer
 -------------------------
@@ -137,6 +142,11 @@ Decoder commands and results
    dc_first               flow -> dec    1       first decode of the job: weight and escalation
    dc_defect              flow -> dec    2       job's defect slot field
    dc_output              flow -> dec    1       write the information cells to an output slot when converged
+   dc_member              flow -> dec    1       stripe member: check, fold when good, keep nothing
+   dc_parity              flow -> dec    1       the member is parity, judged on its syndrome only
+   dc_acc                 flow -> dec    1       accumulator of the rebuild
+   dc_index               flow -> dec    5       member position, for the RAID unit's bitmap
+   dc_src_acc             flow -> dec    1       rebuilt decode: read the accumulator instead of a buffer
    dd_valid, dd_ready     dec -> flow    1, 1    decode result
    dd_ctx, dd_gen
    dd_converged           dec -> flow    1
@@ -146,6 +156,7 @@ Decoder commands and results
    dd_weight              dec -> flow    16
    dd_cnt01, dd_cnt10     dec -> flow    16 each
    dd_slot                dec -> flow    1       output slot, held when converged with a good CRC
+   dd_folded              dec -> flow    1       the member was folded into its accumulator
    dec_buf_active         dec -> soft    4       buffers read by the running decode
    dec_busy               dec -> regs    1
 
@@ -213,6 +224,42 @@ DRAM writer, flow sequencer and completions
 
 Once ``commit_ok`` is given the flow sequencer no longer lets a deadline or abort end the job, and the writer raises
 ``m_axi_awvalid`` the next cycle.
+
+RAID unit
+---------
+
+The flow sends commands from its engine's last stage. A rebuild request is answered once, by a refusal or by the
+accumulator grant. A member request is answered once, with the member or with ``re_none`` when the walk is empty.
+
+.. code-block:: text
+
+   rc_valid               flow -> raid   1       command
+   rc_kind                flow -> raid   2       0 rebuild, 1 next member, 2 repeat member, 3 release
+   rc_ctx, rc_gen         flow -> raid
+   rc_acc                 flow -> raid   1       accumulator of the rebuild
+   rc_index               flow -> raid   5       member of a repeat
+   rc_chan, rc_die, rc_plane, rc_ptype   flow -> raid   the job's page
+   rc_left                flow -> raid   6       budget left for the step
+   re_valid               raid -> flow   1       event
+   re_ctx, re_gen         raid -> flow
+   re_member              raid -> flow   1       0 answer to a rebuild request, 1 member
+   re_answer              raid -> flow   2       0 ready, 1 budget, 2 not in group, 3 map unloaded
+   re_acc                 raid -> flow   1       accumulator granted
+   re_none                raid -> flow   1       no member left in the walk
+   re_index               raid -> flow   5
+   re_chan, re_die, re_parity   raid -> flow   4, 3, 1
+   re_plane, re_ptype     raid -> flow   1, 2    address of the member's retry state
+   fold_valid             dec -> raid    1       one decided column of a member's fold pass, columns in order
+   fold_acc, fold_ctx, fold_gen, fold_index   dec -> raid
+   fold_col               dec -> raid    8
+   fold_data              dec -> raid    Z
+   acc_rd_valid           dec -> raid    1       column read of a rebuilt decode, result two cycles later
+   acc_rd_acc             dec -> raid    1
+   acc_rd_col             dec -> raid    8
+   acc_rd_bits            raid -> dec    Z
+
+The RAID unit takes ``map_loaded`` from ``TABLE_VALID`` bit 6 and ``ctx_gen`` from the flow. It releases an
+accumulator on a release command and as soon as the owner's generation changes.
 
 Flow sequencer and threshold calibration
 ----------------------------------------

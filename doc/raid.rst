@@ -1,0 +1,109 @@
+RAID unit
+=========
+
+The RAID unit (``erf_raid``) rebuilds a page from the other members of its stripe. It holds the stripe map, walks a
+rebuild's members in table order and owns two accumulators of N cells each. The flow sequencer reads and decodes the
+members, and the decoder folds every member that decoded well into the accumulator, then decodes the accumulator as the
+rebuilt page. Since a raw XOR of 30 noisy members carries about 30 times their error rate, only corrected codewords are
+ever folded in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``erf_raid``
+     - group lookup, survivor count, accumulator queue and ownership, member walk, member bitmap, events to the flow
+   * - ``erf_raid_map``
+     - group table in flops, member table as one 32-word RAM per member position, configuration window
+   * - ``erf_raid_acc``
+     - one accumulator, a single-port RAM of 72 words of two block columns, with its fold and read ports
+
+A rebuild, step by step
+-----------------------
+
+1. The RAID step starts. The flow releases the job's buffers and sends a rebuild request with the job's channel, die,
+   plane, page type and the budget left.
+2. The unit reads the die's group word, then the group's whole member row, one entry from each member RAM in one cycle.
+   It compares every entry with the job's die in parallel, so the survivors are the valid entries that do not match,
+   and counts them with an adder tree. The answer is a refusal (map unloaded, die not in its group, or budget) or a
+   place in the wait queue.
+3. The wait queue grants accumulators in request order. A head whose context has moved on is dropped. The grant goes
+   to the flow as a *ready* event with the accumulator number.
+4. The flow asks the allocator for two landing buffers, which the rebuild keeps until its last member is folded in.
+5. Each round fills the two landing slots one RAID unit answer at a time. A slot whose member failed once asks for the
+   same member again, and otherwise the slot asks for the next member of the walk, the lowest survivor not yet handed
+   out. The answer carries the member's channel, die and parity mark, and the engine reads that die's retry state while
+   the answer passes stage 1, so the member reads at its own offsets.
+6. Both reads go out as one pair group. The read issuer issues the first read and then moves the second member's die,
+   offsets and buffer into place for the second.
+7. A member that arrives is hard-decoded with table 0. The context keeps one decode at a time in the decoder queue, so
+   the second member waits for the first one's result.
+8. The decoder checks the member (syndrome and CRC, syndrome only for parity) and, when it counts, runs a second pass of
+   144 cycles that sends every decided column to the accumulator. The member's output slot only carried the CRC check
+   and is handed back after the fold. The decode result reports whether the member was folded.
+9. When the walk is empty and no slot holds a failed member, the landing buffers go back and the decoder reads the
+   accumulator as a hard page with table 4. A good result is written to DRAM and the job completes as rebuilt.
+
+For example, a group of five dies with the job's die at position 2 and parity at position 4 has survivors 0, 1, 3 and
+4. The first round reads members 0 and 1, the second members 3 and 4. If member 1 fails its decode, the second round
+reads member 1 again with member 3, and the third round reads member 4 alone.
+
+Accumulators
+------------
+
+A word holds two block columns, like a soft-buffer word. A fold reads the word when its even column arrives and writes
+both columns back, XORed with the word, when the odd column follows in the next cycle, so the single port alternates
+read and write at one column per cycle. The first fold of a rebuild loads instead of adding, which saves clearing the
+RAM. An accumulator that no fold has loaded reads as all zero. The rebuilt decode reads one column per request with the
+same two-cycle latency as the soft assembler's decoder port, and the decoder turns each bit into a bin of one read.
+
+An accumulator is released when the flow sends a release after the rebuilt decode, or as soon as the owner's generation
+differs from the one it was granted under. A deadline, an abort or any other early exit therefore frees it through the
+generation path, like every other command of the context. A fold is taken only from the owner's current generation.
+
+Member bitmap
+-------------
+
+Each accumulator has three 32-bit maps: survivors, members handed out by the walk, and members folded in. A fold of a
+member whose bit is already set is refused. The flow never asks for one, and an assertion checks that.
+
+Flow sequencer side
+-------------------
+
+The context record carries the accumulator number, the slot being filled, whether the walk is empty, whether the
+rebuilt decode is running, and per slot the member index, channel, die, parity mark, offsets, a failed-once bit and a
+state (empty, pending, reading, read in, decoding, done, failed). The phases are *waiting for the RAID unit*, *walking*
+(a member answer is due) and *round* (reads and decodes out).
+
+A member read that ends short, long or in fail status, and a member decode that does not converge or has a bad CRC,
+fail the member. A member that fails a second time ends the job as uncorrectable, *RAID member*. Every slot fill checks
+that the read fits in the budget, counting the read of the other slot of the round, and ends the job the same way
+otherwise. The step writes one trace entry: the result of the rebuilt decode, *budget* for a budget refusal, or result
+12 otherwise.
+
+A dead-die escalation jumps to the first RAID step of the program. The flow tables keep one mark per program step, set
+when a step's low half is written with opcode 6, so the first RAID step is a priority encoder over 16 flops and no
+program word is searched. Like the program RAM, the marks survive the block reset and are cleared at power-up.
+
+Interpretations
+---------------
+
+The specification leaves a few points open, and the RTL settles them as follows:
+
+* With ``TABLE_VALID`` bit 6 clear, the step ends the job as uncorrectable, *RAID member*, before the die is looked up,
+  and writes trace result 12. A die outside its group ends the job as a bad job without a trace entry.
+* Member reads are never classified as erased or all-zero, so an erased or all-zero member fails only through its
+  decode. An erased parity member would pass its syndrome check.
+* Member decodes use no defect slot. The rebuilt decode uses the job's.
+* Member decodes update the iteration and correction fields and the decode count of the record, and the first decode of
+  the job, member or not, sets the first syndrome weight. No member or rebuilt decode escalates on the weight.
+* A failed rebuilt decode takes the failure target without a bias request.
+
+Timing
+------
+
+The request path is four stages: group lookup and member-RAM address, row compare, survivor count, answer. The widest
+pieces are the 128-way group mux and the 32-way row compare, each in its own stage. The walk's priority encoder sits
+behind the flow's registered command. The fold's XOR stands between the accumulator's RAM output and its write data,
+one gate level deep.
