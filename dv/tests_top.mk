@@ -1,7 +1,8 @@
 # Top-level tests. Each reads the reference model's output for its case, which top-cases writes first.
 
 TOP_FILES := rtl/erf.f dv/sva/units.f dv/tb/erf_tb.f
-TOP_CASES := build/top_cases
+# Case output sits in the build folder, so runs with their own BUILD never rewrite each other's cases.
+TOP_CASES := $(abspath $(or $(BUILD),build)/top_cases)
 
 # $(1) test name, $(2) plusargs, $(3) seeds, $(4) parameters
 define top_test
@@ -65,8 +66,8 @@ $(eval $(call top_test,top_dr4_raid_deadline,TEST=raid_deadline CASE_DIR=$(TOP_C
 .PHONY: top-cases
 top-cases:
 	@mkdir -p $(TOP_CASES)
-	@cd model && $(or $(PYTHON),python3) -m erf_model cases ../dv/tests/cases --out ../$(TOP_CASES) > ../$(TOP_CASES)/model.log 2>&1 \
-	  || { cat ../$(TOP_CASES)/model.log; echo "top-cases: the reference model failed"; exit 1; }
+	@cd model && $(or $(PYTHON),python3) -m erf_model cases ../dv/tests/cases --out $(TOP_CASES) > $(TOP_CASES)/model.log 2>&1 \
+	  || { cat $(TOP_CASES)/model.log; echo "top-cases: the reference model failed"; exit 1; }
 
 $(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
 
