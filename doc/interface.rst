@@ -348,8 +348,8 @@ status are taken from the first beat of a response and ignored on later beats.
      - long
 
 A good page read of the job's own page is classified further. It is *erased* when it has fewer zero cells than
-``ERASED_LIMIT`` and *all-zero* when it has fewer one cells than ``ZERO_LIMIT``. Level senses, neighbor reads and stripe
-member reads are never classified as erased or all-zero.
+``ERASED_LIMIT`` and *all-zero* when it has fewer one cells than ``ZERO_LIMIT``. Stripe member reads are classified the same
+way, and an erased or all-zero member fails. Level senses and neighbor reads are never classified.
 
 A response whose tag is free or quarantined is dropped whole, counted, and sets ``ERR_CAUSE.STALE_TAG``. A response whose
 tag belongs to a context that has since left the step that issued it is *stale*: its beats are dropped, its tag and channel
@@ -669,30 +669,36 @@ group and bit 8 says the die belongs to a group. The member table has ``STRIPE_M
 * 32 + member``: bits 3:0 hold the channel, bits 6:4 the die, bit 8 marks a valid entry and bit 9 the parity member.
 A write to a member index above ``STRIPE_MAX`` answers PSLVERR.
 
-When the step starts, the job's die must have a valid group entry and appear in its group's member table. Otherwise the
-job completes as a bad job, reason *die not in its stripe group*, after the reads it has already issued. With ``TABLE_VALID``
-bit 6 clear the step completes the job as uncorrectable, *RAID member*. The surviving members are the valid entries other
-than the job's own die, taken in member-table order. A step whose budget left is smaller than the number of surviving
-members is refused for budget like any other step.
+When the step starts it checks three things in order. With ``TABLE_VALID`` bit 6 clear the job completes as
+uncorrectable, *RAID member*, with trace result 12, and the step does not count as started. The job's die must then have
+a valid group entry and appear in its group's member table. Otherwise the job completes as a bad job, reason *die not in
+its stripe group*, after the reads it has already issued, and with no trace entry for the step. The surviving members are
+the valid entries other than the job's own die, taken in member-table order. A step whose budget left is smaller than the
+number of surviving members is refused for budget like any other step. Every member read, re-reads included, is checked
+against the budget again, and one that does not fit ends the job as uncorrectable, *RAID member*.
 
 Each rebuild holds one of two accumulators, which it takes in request order. It then takes two landing buffers and
 keeps them until its last member has been folded in. Members are read in pairs, one into each landing buffer, as page
 reads at the retry-state offsets of the member's own die (zero while ``TABLE_VALID`` bit 5 is clear). Member reads are
-never classified as erased or all-zero against the erased and zero limits of the job's own page. A member read that ends
-in fail status, a short or long packet, or an erased or all-zero page fails the member.
+classified as erased or all-zero with the same limits as the job's own page. A member read that ends in fail status, a
+short or long packet, or an erased or all-zero page fails the member.
 
-Each member is decoded with LLR table 0, one read and the step's iteration limit. Its final pass only checks the member.
+Each member is decoded with LLR table 0, one read, no defect slot and the step's iteration limit. Member decodes count in
+the record's decode count and last-decode fields, and the job's first decode gives the first syndrome weight even when it
+is a member's. They never escalate and never bias the offsets. Its final pass only checks the member.
 A member counts when its decode converges and, except for the parity member, its CRC is good. Only then does a second pass
 of 144 cycles XOR the corrected codeword into the accumulator. A member that fails is read once more if the budget allows.
 A member that fails twice, or that cannot be read again within the budget, ends the job as uncorrectable, *RAID member*,
 and the trace records result 12. A member bitmap keeps each member from counting twice.
 
 When every surviving member is in, the accumulator is decoded as a hard input (each cell's bin is its accumulator bit,
-with one read) with LLR table 4 and the step's iteration limit. A converged decode with a good CRC is written to DRAM and
-the job completes as rebuilt. A failed decode takes the step's failure target. The step writes one trace entry, with the
+with one read) with LLR table 4, no defect slot and the step's iteration limit. A converged decode with a good CRC is
+written to DRAM and the job completes as rebuilt. A failed decode takes the step's failure target without biasing the
+offsets, because the page was not read from the job's die. The step writes one trace entry, with the
 result of the final decode or result 12.
 
-A rebuild does not extend or reuse soft buffers of earlier steps. Dead-die escalation releases the job's buffers before
+The stripe map is not cleared at power-up, so firmware writes every group and member word before it sets
+``TABLE_VALID`` bit 6. A rebuild does not extend or reuse soft buffers of earlier steps. Dead-die escalation releases the job's buffers before
 its RAID step asks for its own.
 
 Registers

@@ -571,7 +571,7 @@ class Engine:
             state.trace.append((step, RESULT["crc_fail"]))
         else:
             state.trace.append((step, RESULT["decode_fail"]))
-        self._bias(job, state, result)
+        # the rebuilt page was not read from the job's die, so its corrections say nothing about the offsets
         return fields["fail"]
 
     def _member_read(self, job, state, member):

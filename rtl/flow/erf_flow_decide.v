@@ -625,7 +625,7 @@ module erf_flow_decide (
         read_group = 1'b1;
         group_kind = `ERF_KIND_PAGE;
         group_fold = `ERF_FOLD_MEMBER;
-        group_own_page = 1'b0;
+        group_own_page = 1'b1;
         group_series = (pend0 && pend1) ? 2'd3 : 2'd0;
         group_first = pend0 ? 5'd0 : 5'd1;
         group_count = (pend0 && pend1) ? 5'd2 : 5'd1;
@@ -655,6 +655,7 @@ module erf_flow_decide (
         decode_src_acc = 1'b1;
         decode_llr_sel = `ERF_LLR_RAID;
         decode_reads = 3'd1;
+        decode_defect = 2'd0;
         decode_first = 1'b0;
         rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
       end
