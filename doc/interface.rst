@@ -322,14 +322,17 @@ carries all four offsets of the read, including slots that the page type does no
 delta saturate to -128 to 127. A level sense senses one read
 level moved by offset slot 0 and returns one bit per cell. The engine issues at most one read every two cycles and at most
 ``CAP[c]`` reads outstanding on channel ``c``. A read is outstanding from its address beat until the last beat of its
-response.
+response. Reads issued before the last ``rst`` do not count against ``CAP``. A lowered ``CAP`` applies to reads issued
+after the write.
 
 Read data
 ---------
 
 The sequencer answers every descriptor with exactly one response. Responses to different reads never interleave beat by
-beat but return in any order. ``s_rdat_tuser`` bits 5:0 carry the tag and bits 7:6 the status (0 OK, 1 fail). The tag and
-status are taken from the first beat of a response and ignored on later beats.
+beat but return in any order. ``s_rdat_tuser`` bits 5:0 carry the tag and bits 7:6 the status (0 OK, 1 fail, 2 and 3
+count as fail). The sequencer drives the tag on every beat of a response. The engine takes the tag and status from the
+first beat and ignores them on later beats. The first beat the engine accepts after ``rst`` counts as the first beat of a
+response, so the tail of a response cut by ``rst`` is handled as a response of its own tag (a quarantined one).
 
 .. list-table:: Response classes
    :header-rows: 1
@@ -345,7 +348,7 @@ status are taken from the first beat of a response and ignored on later beats.
    * - no ``TLAST`` on beat N / 128 (the beats up to ``TLAST`` are dropped)
      - long
    * - first beat status fail without ``TLAST``
-     - long
+     - long (sets ``ERR_CAUSE.LONG`` only)
 
 A good page read of the job's own page is classified further. It is *erased* when it has fewer zero cells than
 ``ERASED_LIMIT`` and *all-zero* when it has fewer one cells than ``ZERO_LIMIT``. Level senses, neighbor reads and stripe
@@ -570,7 +573,7 @@ step whose opcode is 0.
      - reserved
      - zero
 
-A step word is checked when each half is written. The write answers PSLVERR and the word is left unchanged when the opcode
+A step word is checked when each half is written, each half on its own fields. The write answers PSLVERR and the word is left unchanged when the opcode
 is above 6, the failure target above 16, the iteration limit outside 1 to 30 for an opcode that decodes, the read count of a
 soft step is not 3, 5 or 7 or is above ``2^SOFT_BITS - 1``, or a reserved bit is set. This build also refuses the opcodes
 that it does not run yet, listed in the known issues.
@@ -615,7 +618,8 @@ effect.
 
 The completion record of a job that times out or is aborted at cycle ``t`` has its first beat valid by ``t + 256 + 24 *
 CONTEXTS`` when ``m_cpl_tready`` is held high. If the job's write address was issued, the bound grows by ``2 * (Z + 512)``,
-which assumes ``m_axi_wready`` held high and every write response within 512 cycles of its last data beat. The abort cycle is
+which assumes ``m_axi_awready`` and ``m_axi_wready`` held high and every write response within 512 cycles of its last
+data beat. A stall of ``m_axi_awready`` adds its length to the bound. The abort cycle is
 the cycle its APB write completes.
 
 Decoding
