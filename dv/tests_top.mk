@@ -28,6 +28,7 @@ $(eval $(call top_test,top_dr8_budget,TEST=case CASE_DIR=$(TOP_CASES)/budget,1 2
 $(eval $(call top_test,top_packet_errors,TEST=case CASE_DIR=$(TOP_CASES)/packet_errors,1 2 3,))
 $(eval $(call top_test,top_read_disturb,TEST=case CASE_DIR=$(TOP_CASES)/read_disturb,1,))
 $(eval $(call top_test,top_bad_jobs,TEST=case CASE_DIR=$(TOP_CASES)/bad_jobs,1 2,))
+$(eval $(call top_test,top_bad_job_order,TEST=case CASE_DIR=$(TOP_CASES)/bad_job_order,1,))
 $(eval $(call top_test,top_many_jobs,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=32))
 $(eval $(call top_test,top_many_jobs_x4,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=4))
 $(eval $(call top_test,top_cpl_stall,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs CPL_STALL=60000,1,))
@@ -45,6 +46,7 @@ $(eval $(call top_test,top_dr4_deadline_phases,TEST=dr4_deadline_phases CASE_DIR
 $(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CASE_DIR=$(TOP_CASES)/timing_base,1,))
 $(eval $(call top_test,top_dr6_reset_quarantine,TEST=dr6_reset_quarantine CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_reset_write_guard,TEST=reset_write_guard CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_abort_mid_packet,TEST=abort_mid_packet CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases

@@ -91,8 +91,13 @@ class erf_scoreboard;
       end
       if (found >= 0) job.exp_used[found] = 1;
       else
-        erf_log::error($sformatf("job 0x%04h read %0d is not among the model's %0d reads: %s", job.tag, job.reads_seen,
-                                 job.exp_addr.size(), read.describe()));
+        erf_log::error($sformatf(
+                       "job 0x%04h read %0d is not among the model's %0d reads: %s",
+                       job.tag,
+                       job.reads_seen,
+                       job.exp_addr.size(),
+                       read.describe()
+                       ));
     end
   endfunction
 
@@ -118,8 +123,7 @@ class erf_scoreboard;
     if (got[2][31:0] != exp[2][31:0]) text = {text, $sformatf(" offsets %08h/%08h", got[2][31:0], exp[2][31:0])};
     if (got[2][35:32] != exp[2][35:32]) text = {text, $sformatf(" last_step %0d/%0d", got[2][35:32], exp[2][35:32])};
     if (got[2][47:40] != exp[2][47:40]) text = {text, $sformatf(" decodes %0d/%0d", got[2][47:40], exp[2][47:40])};
-    if (got[2][55:48] != exp[2][55:48])
-      text = {text, $sformatf(" trace_count %0d/%0d", got[2][55:48], exp[2][55:48])};
+    if (got[2][55:48] != exp[2][55:48]) text = {text, $sformatf(" trace_count %0d/%0d", got[2][55:48], exp[2][55:48])};
     if (got[3] != exp[3]) text = {text, $sformatf(" trace %016h/%016h", got[3], exp[3])};
     return text;
   endfunction
@@ -129,9 +133,15 @@ class erf_scoreboard;
         dram.page_awvalid_cycle[job.dram_addr()] >= job.accept_cycle;
   endfunction
 
+  // The bound assumes a fabric that takes the write address. A test that holds AWREADY low adds the wait to it.
   function int completion_bound(erf_job job);
     int bound = 256 + 24 * contexts;
-    if (committed(job)) bound += 2 * (z + 512);
+    if (committed(job)) begin
+      bit [47:0] addr = job.dram_addr();
+      bound += 2 * (z + 512);
+      if (dram.page_aw_cycle.exists(addr) && dram.page_aw_cycle[addr] > dram.page_awvalid_cycle[addr])
+        bound += int'(dram.page_aw_cycle[addr] - dram.page_awvalid_cycle[addr]);
+    end
     return bound;
   endfunction
 
@@ -158,8 +168,16 @@ class erf_scoreboard;
     job.completions++;
     job.got_record = rec.beats;
     job.first_valid_cycle = rec.first_valid_cycle;
-    erf_log::note($sformatf("completion tag 0x%04h outcome %0d reason %0d: %016h %016h %016h %016h", tag, outcome,
-                            reason, rec.beats[0], rec.beats[1], rec.beats[2], rec.beats[3]));
+    erf_log::note($sformatf(
+                  "completion tag 0x%04h outcome %0d reason %0d: %016h %016h %016h %016h",
+                  tag,
+                  outcome,
+                  reason,
+                  rec.beats[0],
+                  rec.beats[1],
+                  rec.beats[2],
+                  rec.beats[3]
+                  ));
     if (job.completions > 1) begin
       erf_log::error($sformatf("job 0x%04h completed %0d times", tag, job.completions));
       return;

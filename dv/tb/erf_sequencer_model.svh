@@ -9,28 +9,28 @@ typedef enum int {
 } erf_resp_e;
 
 class erf_read;
-  bit        [ 5:0] tag;
-  bit               level_sense;
-  bit        [ 2:0] level;
-  bit        [ 3:0] chan;
-  bit        [ 2:0] die;
-  bit               plane;
-  bit        [ 1:0] ptype;
-  bit        [15:0] block;
-  bit        [11:0] wl;
-  byte              offsets                                     [4];
-  bit        [63:0] addr_beat;
-  bit        [63:0] offs_beat;
-  longint           issue_cycle;
-  longint           due_cycle;
-  int               epoch;
-  erf_resp_e        resp                                             = ERF_RESP_GOOD;
-  bit               injected;
-  bit               sensed_ok;
-  bit               cells[];  // sensed when the descriptor arrives
-  int               beats;  // beats to send
-  erf_job           job;
-  int               job_read;  // 1-based ordinal within its job
+  bit [5:0] tag;
+  bit level_sense;
+  bit [2:0] level;
+  bit [3:0] chan;
+  bit [2:0] die;
+  bit plane;
+  bit [1:0] ptype;
+  bit [15:0] block;
+  bit [11:0] wl;
+  byte offsets[4];
+  bit [63:0] addr_beat;
+  bit [63:0] offs_beat;
+  longint issue_cycle;
+  longint due_cycle;
+  int epoch;
+  erf_resp_e resp = ERF_RESP_GOOD;
+  bit injected;
+  bit sensed_ok;
+  bit cells[];  // sensed when the descriptor arrives
+  int beats;  // beats to send
+  erf_job job;
+  int job_read;  // 1-based ordinal within its job
 
   function erf_page_key key();
     return erf_nand_model::page_key(chan, die, plane, block, wl);
@@ -69,34 +69,34 @@ endclass
 typedef class erf_scoreboard;
 
 class erf_sequencer_model;
-  virtual erf_axis_if #(64, 1)         rd_vif;
-  virtual erf_axis_if #(128, 8)        dat_vif;
-  virtual erf_tb_ctl_if                ctl;
-  erf_rng                              rng;
-  erf_nand_model                       nand_model;
-  erf_scoreboard                       sb;
-  int                                  z;
-  int                                  page_beats;
+  virtual erf_axis_if #(64, 1) rd_vif;
+  virtual erf_axis_if #(128, 8) dat_vif;
+  virtual erf_tb_ctl_if ctl;
+  erf_rng rng;
+  erf_nand_model nand_model;
+  erf_scoreboard sb;
+  int z;
+  int page_beats;
 
-  int                                  ready_percent                                                         = 80;
-  int                                  gap_percent                                                           = 5;
-  int                                  latency_min                                                           = 40;
-  int                                  latency_max                                                           = 400;
-  int                                  cap                                                             [16];
-  int                                  outstanding                                                     [16];
-  int                                  max_outstanding                                                 [16];
-  erf_read                             pending                                                         [ $];
-  erf_injection                        injections                                                      [ $];
-  bit                           [63:0] lone_addr_beat;
-  bit                                  have_addr_beat;
-  int                                  epoch;
-  int                                  reads;
-  int                                  responses;
-  int                                  discarded_addr_beats;
-  int                                  stale_responses;  // answers to reads issued before the last rst
-  bit                                  sent_kinds[erf_resp_e];  // response classes since the last rst
-  bit                                  hold_responses;  // tests freeze the response side
-  bit                                  reverse_order;
+  int ready_percent = 80;
+  int gap_percent = 5;
+  int latency_min = 40;
+  int latency_max = 400;
+  int cap[16];
+  int outstanding[16];
+  int max_outstanding[16];
+  erf_read pending[$];
+  erf_injection injections[$];
+  bit [63:0] lone_addr_beat;
+  bit have_addr_beat;
+  int epoch;
+  int reads;
+  int responses;
+  int discarded_addr_beats;
+  int stale_responses;  // answers to reads issued before the last rst
+  bit sent_kinds[erf_resp_e];  // response classes since the last rst
+  bit hold_responses;  // tests freeze the response side
+  bit reverse_order;
 
   function new(virtual erf_axis_if #(64, 1) rd_vif, virtual erf_axis_if #(128, 8) dat_vif, virtual erf_tb_ctl_if ctl,
                erf_rng rng, erf_nand_model nand_model, int z);
@@ -230,9 +230,9 @@ class erf_sequencer_model;
     int due[$];
     int newest;
     foreach (pending[i])
-      if (pending[i].due_cycle <= ctl.cycle && (pending[i].job == null || !pending[i].job.held)) due.push_back(i);
+    if (pending[i].due_cycle <= ctl.cycle && (pending[i].job == null || !pending[i].job.held)) due.push_back(i);
     if (due.size() == 0) return -1;
-    if (!reverse_order) return due[rng.range(0, due.size() - 1)];
+    if (!reverse_order) return due[rng.range(0, due.size()-1)];
     newest = due[0];
     foreach (due[i]) if (pending[due[i]].issue_cycle > pending[newest].issue_cycle) newest = due[i];
     return newest;
@@ -294,7 +294,7 @@ class erf_sequencer_model;
       end
       dat_vif.tvalid <= 1'b1;
       dat_vif.tdata  <= data;
-      dat_vif.tuser  <= beat == 0 ? {status, read.tag} : {2'd0, 6'(rng.range(0, 63))};
+      dat_vif.tuser  <= {status, read.tag};
       dat_vif.tlast  <= beat == read.beats - 1;
       done = 0;
       while (!done) begin

@@ -19,6 +19,7 @@ class erf_tests;
       "dr12_deadlines_at_once": deadlines_at_once();
       "dr6_reset_quarantine": reset_quarantine();
       "reset_write_guard": reset_write_guard();
+      "abort_mid_packet": abort_mid_packet();
       default: erf_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -331,6 +332,89 @@ class erf_tests;
                    "%0d responses crossed the reset, expected 3", env.seq.stale_responses));
   endtask
 
+  // Read-data beats accepted on the response port. Both return on a rising edge, where the agents expect
+  // their callers.
+  task wait_beats(int count);
+    int seen = 0;
+    while (seen < count) begin
+      @(negedge env.ctl.clk);
+      if (env.seq.dat_vif.tvalid === 1'b1 && env.seq.dat_vif.tready === 1'b1) seen++;
+    end
+    @(posedge env.ctl.clk);
+  endtask
+
+  task count_beats_until(longint cycle, output int count);
+    count = 0;
+    while (env.ctl.cycle < cycle) begin
+      @(negedge env.ctl.clk);
+      if (env.seq.dat_vif.tvalid === 1'b1 && env.seq.dat_vif.tready === 1'b1) count++;
+    end
+    @(posedge env.ctl.clk);
+  endtask
+
+  // A step abandoned while its packet arrives, by abort and then by deadline. Three held jobs keep the other
+  // buffers, so the next job can only get the abandoned one, and its reads must give exactly the model's record.
+  task abort_mid_packet();
+    erf_job fillers[$];
+    erf_job aborted, after_abort, timed_out, after_deadline;
+    int beats;
+    int deadline = 4000;
+    if (!load_base()) return;
+    play_base_setup();
+    env.dram.wready_percent = 100;
+    env.cpl_agent.ready_percent = 100;
+    env.job_agent.gap_percent = 0;
+    env.sb.bound_checks = 1;
+    env.set_cap(2, 8);
+    for (int i = 0; i < 3; i++) begin
+      erf_job job = clone(i == 0 ? 1 : i == 1 ? 2 : 5);
+      job.held = 1;
+      fillers.push_back(job);
+      env.submit(job);
+    end
+    foreach (fillers[i]) wait_until_reads(fillers[i], 1);
+
+    // abort after eleven beats, so a word is half folded
+    aborted = clone(0);
+    aborted.held = 1;
+    expect_outcome(aborted, 3'd6);
+    env.submit(aborted);
+    wait_until_reads(aborted, 1);
+    env.cycles(env.seq.latency_max + 10);
+    env.seq.gap_percent = 80;
+    aborted.held = 0;
+    wait_beats(11);
+    abort_job(aborted);
+    erf_log::check(aborted.responses_seen == 0, "the packet ended before its abort");
+    after_abort = clone(4);
+    env.submit(after_abort);
+    wait_until_done(aborted);
+    wait_until_done(after_abort);
+
+    // the deadline passes while the packet arrives
+    timed_out = clone(0, deadline);
+    timed_out.held = 1;
+    expect_outcome(timed_out, 3'd5);
+    env.submit(timed_out);
+    wait_until_reads(timed_out, 1);
+    timed_out.stop_cycle = timed_out.accept_cycle + deadline;
+    while (env.ctl.cycle < timed_out.stop_cycle - 60) @(posedge env.ctl.clk);
+    timed_out.held = 0;
+    count_beats_until(timed_out.stop_cycle, beats);
+    erf_log::check(beats > 0 && timed_out.responses_seen == 0, $sformatf(
+                   "%0d beats before the deadline, packet done %0d", beats, timed_out.responses_seen));
+    after_deadline = clone(4);
+    env.submit(after_deadline);
+    wait_until_done(timed_out);
+    wait_until_done(after_deadline);
+    env.seq.gap_percent = 5;
+
+    foreach (fillers[i]) fillers[i].held = 0;
+    foreach (fillers[i]) wait_until_done(fillers[i]);
+    env.cycles(300);
+    check_err_cause(32'h0, "at the end");
+  endtask
+
   // Reset in the middle of a DRAM burst, then in the middle of a write response
   task reset_write_guard();
     erf_job cut, fresh, second_cut, last;
@@ -504,10 +588,12 @@ class erf_tests;
     int waited = 0;
     do begin
       env.apb.read(16'h0010, status);
-    end while (status != 32'h1 && waited++ < 200);
+    end while (status != 32'h1 &&
+    waited++
+    < 200);
     erf_log::check(status == 32'h1, $sformatf("STATUS 0x%08h after every job completed, expected IDLE alone", status));
     expected = 0;
-    unsure = 0;
+    unsure   = 0;
     if (env.seq.sent_kinds.exists(ERF_RESP_SHORT)) expected[1] = 1;
     if (env.seq.sent_kinds.exists(ERF_RESP_LONG) || env.seq.sent_kinds.exists(ERF_RESP_LONG_FAIL)) expected[2] = 1;
     if (env.seq.sent_kinds.exists(ERF_RESP_FAIL)) expected[3] = 1;
@@ -515,9 +601,9 @@ class erf_tests;
     if (env.seq.sent_kinds.exists(ERF_RESP_LONG_FAIL)) unsure[3] = 1;
     foreach (test_case.case_jobs[i]) if (test_case.case_jobs[i].exp_record[0][18:16] == 3'd4) expected[4] = 1;
     env.apb.read(16'h0014, cause);
-    erf_log::check((cause & ~unsure) == (expected & ~unsure),
-                   $sformatf("ERR_CAUSE 0x%02h after the case, expected 0x%02h (bits 0x%02h either way)", cause,
-                             expected, unsure));
+    erf_log::check((cause & ~unsure) == (expected & ~unsure), $sformatf(
+                   "ERR_CAUSE 0x%02h after the case, expected 0x%02h (bits 0x%02h either way)", cause, expected, unsure
+                   ));
   endtask
 
   // Reset values, reserved bits, PSLVERR cases and the cycle counter
