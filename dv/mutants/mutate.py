@@ -634,6 +634,73 @@ def show(args):
     return 0
 
 
+# ---------------------------------------------------------------------------------------------------------------------
+# equivalence
+
+
+def module_of(path):
+    with open(path, encoding="utf-8") as handle:
+        match = re.search(r"^\s*module\s+(\w+)", handle.read(), re.M)
+    return match.group(1) if match else None
+
+
+def design_read(folder, top):
+    """Yosys lines that read the whole RTL of a copy with its top."""
+    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    paths = " ".join(os.path.join(folder, f) for f in files)
+    includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
+    return "read_slang %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (includes, top, paths, top)
+
+
+def prove(args):
+    """Prove rows equivalent to the design with eqy, on a mutated copy of each."""
+    rows = read_table(args.table)
+    ids = {i for i in args.ids.split(",") if i}
+    chosen = [r for r in rows if r["id"] in ids]
+    if not chosen:
+        print("mutants: no row of %s has ids '%s', so nothing was proved" % (os.path.relpath(args.table, ROOT),
+                                                                                 args.ids))
+        return 1
+    proved = []
+    for row in chosen:
+        folder = os.path.join(WORK, row["id"] + "-eqy")
+        path = os.path.join(ROOT, row["file"])
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        index = locate(row, lines)
+        if index is None:
+            print("%s line gone: %s" % (row["id"], row["old"]))
+            continue
+        copy_tree(os.path.join(folder, "gate"))
+        original = lines[index]
+        lines[index] = original[:len(original) - len(original.lstrip())] + row["new"]
+        with open(os.path.join(folder, "gate", row["file"]), "w", encoding="utf-8") as handle:
+            handle.write("\n".join(lines))
+        top = module_of(path)
+        config = os.path.join(folder, "mutant.eqy")
+        with open(config, "w", encoding="utf-8") as handle:
+            handle.write("[gold]\n" + design_read(ROOT, top) + "\n[gate]\n" +
+                         design_read(os.path.join(folder, "gate"), top) +
+                         "\n[strategy sby]\nuse sby\ndepth %d\nengine smtbmc bitwuzla\n" % args.depth)
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(folder, "work"), config], capture_output=True,
+                                text=True, env=dict(os.environ, TMPDIR="/tmp"))
+        with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as handle:
+            handle.write(result.stdout + result.stderr)
+        verdict = "equivalent" if result.returncode == 0 and "Successfully proved" in result.stdout else "not proved"
+        print("%s %s %s:%s %s -> %s (eqy exit %d, %s)" % (row["id"], verdict, row["file"], row["line"], row["old"],
+                                                          row["new"], result.returncode,
+                                                          os.path.relpath(os.path.join(folder, "eqy.log"), ROOT)))
+        if verdict == "equivalent":
+            proved.append(row["id"])
+    if args.record:
+        for row in rows:
+            if row["id"] in proved:
+                row["status"] = "equivalent"
+        write_table(args.table, rows)
+    return 0 if len(proved) == len(chosen) else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=TABLE)
@@ -651,12 +718,17 @@ def main():
     parse_run.add_argument("--record", action="store_true", help="write the verdicts into the status column")
     parse_run.add_argument("--keep", action="store_true", help="keep each mutant's copy under build/mutants")
 
+    parse_prove = commands.add_parser("prove", help="prove rows equivalent to the design with eqy")
+    parse_prove.add_argument("--ids", required=True, help="comma-separated row ids")
+    parse_prove.add_argument("--depth", type=int, default=20, help="induction depth of each partition")
+    parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
+
     parse_list = commands.add_parser("list", help="print the rows")
     parse_list.add_argument("--units")
 
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
-    return {"draw": draw, "run": run, "list": show}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "list": show}[args.command](args)
 
 
 if __name__ == "__main__":
