@@ -47,6 +47,30 @@ $(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CA
 $(eval $(call top_test,top_dr6_reset_quarantine,TEST=dr6_reset_quarantine CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_reset_write_guard,TEST=reset_write_guard CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_abort_mid_packet,TEST=abort_mid_packet CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_statistics,TEST=statistics CASE_DIR=$(TOP_CASES)/statistics,1 2,))
+$(eval $(call top_test,top_defect_bitmap,TEST=case CASE_DIR=$(TOP_CASES)/defect_bitmap,1 2,))
+
+# Parameter ends. CIRC 64, CONTEXTS 8 and SOFT_BITS 3 are the testbench's own values, used by the tests above, and
+# the high end keeps SOFT_BITS 3 so that it shares its build with top_z256_hard_offset_set.
+# STRIPE_MAX changes nothing that a test can reach until the RAID step runs, so it only follows the other ends.
+HIGH_END := CIRC=256 CONTEXTS=32 STRIPE_MAX=31
+LOW_END := CIRC=64 CONTEXTS=4 SOFT_BITS=2 STRIPE_MAX=4
+$(eval $(call top_test,top_dr10_ten_iterations,TEST=dr10_ten_iterations CASE_DIR=$(TOP_CASES)/dr10_ten_iterations,1,$(HIGH_END)))
+$(eval $(call top_test,top_registers_low_end,TEST=registers,1,$(LOW_END)))
+$(eval $(call top_test,top_registers_high_end,TEST=registers,1,$(HIGH_END)))
+$(eval $(call top_test,top_z256_faults,TEST=case CASE_DIR=$(TOP_CASES)/faults_z256,1,$(HIGH_END)))
+$(eval $(call top_test,top_z256_faults_low_end,TEST=case CASE_DIR=$(TOP_CASES)/faults_z256,1,CIRC=256 CONTEXTS=4 SOFT_BITS=2 STRIPE_MAX=4))
+$(eval $(call top_test,top_x4_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1,CONTEXTS=4))
+$(eval $(call top_test,top_x4_calibrate_contexts,TEST=case CASE_DIR=$(TOP_CASES)/calibrate_contexts,1,CONTEXTS=4))
+$(eval $(call top_test,top_x32_calibrate_contexts,TEST=case CASE_DIR=$(TOP_CASES)/calibrate_contexts,1,CONTEXTS=32))
+$(eval $(call top_test,top_x32_packet_errors,TEST=case CASE_DIR=$(TOP_CASES)/packet_errors,1,CONTEXTS=32))
+$(eval $(call top_test,top_s2_soft_ladder,TEST=soft_step_limits CASE_DIR=$(TOP_CASES)/soft_ladder_s2,1 2,$(LOW_END)))
+$(eval $(call top_test,top_s3_soft_ladder_s2,TEST=soft_step_limits CASE_DIR=$(TOP_CASES)/soft_ladder_s2,1,))
+$(eval $(call top_test,top_s2_hard_adaptive,TEST=case CASE_DIR=$(TOP_CASES)/hard_adaptive,1,$(LOW_END)))
+$(eval $(call top_test,top_s2_defect_bitmap,TEST=case CASE_DIR=$(TOP_CASES)/defect_bitmap,1,$(LOW_END)))
+
+# Cases whose decoder activity the statistics tests need, counted by the reference model
+DECODE_CASES := statistics dr10_ten_iterations
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases
@@ -54,5 +78,9 @@ top-cases:
 	@mkdir -p $(TOP_CASES)
 	@cd model && $(or $(PYTHON),python3) -m erf_model cases ../dv/tests/cases --out ../$(TOP_CASES) > ../$(TOP_CASES)/model.log 2>&1 \
 	  || { cat ../$(TOP_CASES)/model.log; echo "top-cases: the reference model failed"; exit 1; }
+	@for name in $(DECODE_CASES); do \
+	  $(or $(PYTHON),python3) dv/tests/case_decodes.py dv/tests/cases/$$name.json --out $(TOP_CASES)/$$name \
+	    >> $(TOP_CASES)/model.log 2>&1 || { cat $(TOP_CASES)/model.log; echo "top-cases: decodes of $$name failed"; exit 1; }; \
+	done
 
 $(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))

@@ -210,6 +210,23 @@ class erf_case;
     end
     $fclose(fd);
 
+    // decoder activity per completion, written for the cases whose statistics a test compares
+    fd = $fopen({dir, "/decodes.txt"}, "r");
+    if (fd != 0) begin
+      while ($fgets(
+          line, fd
+      )) begin
+        int decodes, iterations, early, stalls_min, stalls_max;
+        if ($sscanf(line, "%d %d %d %d %d %d", index, decodes, iterations, early, stalls_min, stalls_max) != 6) continue;
+        case_jobs[index].exp_decodes = decodes;
+        case_jobs[index].exp_iterations = iterations;
+        case_jobs[index].exp_early = early;
+        case_jobs[index].exp_stalls_min = stalls_min;
+        case_jobs[index].exp_stalls_max = stalls_max;
+      end
+      $fclose(fd);
+    end
+
     // fault numbers count reads over the whole case in job order
     start = 0;
     foreach (case_jobs[i]) begin

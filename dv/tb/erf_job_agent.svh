@@ -35,6 +35,12 @@ class erf_job;
   bit exp_used[int];
   bit check_desc;
   bit [63:0] got_record[4];
+  // the model's decoder activity for the statistics counters, exp_decodes -1 when unknown
+  int exp_decodes = -1;
+  int exp_iterations;
+  int exp_early;
+  int exp_stalls_min;
+  int exp_stalls_max;
 
   function bit [2:0] program_field();
     return beats[0][18:16];

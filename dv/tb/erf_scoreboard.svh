@@ -12,6 +12,12 @@ class erf_scoreboard;
   bit                   bound_checks                     = 1;  // cleared by tests that hold the queues back
   int                   reads_unmatched;
 
+  // Statistics counters as the testbench counts them since the last rst or clear, indexed by word of the window
+  longint               stat                             [40];
+  longint               stalls_min;
+  longint               stalls_max;
+  int                   decodes_unknown;
+
   function new(virtual erf_tb_ctl_if ctl, erf_dram_model dram, int z, int contexts);
     this.ctl = ctl;
     this.dram = dram;
@@ -26,8 +32,62 @@ class erf_scoreboard;
     order.push_back(job);
   endfunction
 
+  function void stat_clear();
+    foreach (stat[i]) stat[i] = 0;
+    stalls_min = 0;
+    stalls_max = 0;
+    decodes_unknown = 0;
+  endfunction
+
+  function void address_beat(bit level_sense);
+    if (level_sense) stat[2]++;
+    else stat[1]++;
+  endfunction
+
+  // A response to a read from before the last rst, or to no read, is dropped and sets STALE_TAG. One whose job
+  // has ended or been stopped is stale and dropped without a cause. Every other response counts by its class.
+  function void response_done(erf_read read, bit current);
+    if (!current || read.epoch < 0) begin
+      stat[7]++;
+      stat[15]++;
+    end else if (read.job != null && (read.job.completions != 0 || read.job.stop_cycle >= 0 &&
+                                      read.job.stop_cycle <= ctl.cycle)) begin
+      stat[7]++;
+    end else begin
+      case (read.resp)
+        ERF_RESP_GOOD: stat[3]++;
+        ERF_RESP_SHORT: stat[4]++;
+        ERF_RESP_LONG, ERF_RESP_LONG_FAIL: stat[5]++;
+        default: stat[6]++;
+      endcase
+      if (read.resp != ERF_RESP_GOOD) stat[15]++;
+    end
+  endfunction
+
+  function void count_record(erf_cpl_record rec, erf_job job);
+    bit [2:0] outcome = rec.beats[0][18:16];
+    longint latency = rec.beats[1][31:0];
+    int bin = 0;
+    if (job != null && job.accept_cycle >= 0) latency = rec.first_valid_cycle - job.accept_cycle;
+    while (bin < 15 && latency >= (longint'(2) << bin)) bin++;
+    stat[16+outcome]++;
+    stat[24+bin]++;
+    if (outcome == 3'd4 || outcome == 3'd7) stat[15]++;
+    if (job == null || job.exp_decodes < 0) begin
+      decodes_unknown++;
+      return;
+    end
+    stat[8] += job.exp_decodes;
+    stat[9] += job.exp_decodes;
+    stat[10] += job.exp_iterations;
+    stat[12] += job.exp_early;
+    stalls_min += job.exp_stalls_min;
+    stalls_max += job.exp_stalls_max;
+  endfunction
+
   // jobs still expecting a record become lost when rst hits them
   function void block_reset();
+    stat_clear();
     foreach (order[i]) begin
       if (order[i].completions == 0 && order[i].expect_kind != ERF_EXPECT_NONE) begin
         order[i].expect_kind = ERF_EXPECT_NONE;
@@ -152,6 +212,7 @@ class erf_scoreboard;
     int latency = int'(rec.beats[1][31:0]);
     erf_job job;
     records++;
+    count_record(rec, jobs.exists(tag) ? jobs[tag] : null);
     if (!jobs.exists(tag)) begin
       unexpected_records++;
       erf_log::error($sformatf(

@@ -97,6 +97,7 @@ class erf_sequencer_model;
   bit sent_kinds[erf_resp_e];  // response classes since the last rst
   bit hold_responses;  // tests freeze the response side
   bit reverse_order;
+  bit sending;  // a response is on the port
 
   function new(virtual erf_axis_if #(64, 1) rd_vif, virtual erf_axis_if #(128, 8) dat_vif, virtual erf_tb_ctl_if ctl,
                erf_rng rng, erf_nand_model nand_model, int z);
@@ -151,6 +152,7 @@ class erf_sequencer_model;
       if (have_addr_beat) discarded_addr_beats++;
       lone_addr_beat = beat;
       have_addr_beat = 1;
+      if (sb != null) sb.address_beat(beat[6]);
       // credit counts from the address beat
       outstanding[beat[13:10]]++;
       if (outstanding[beat[13:10]] > max_outstanding[beat[13:10]])
@@ -277,6 +279,7 @@ class erf_sequencer_model;
   endfunction
 
   task send(erf_read read, const ref bit cells[]);
+    sending = 1;
     if (read.resp == ERF_RESP_GOOD && read.epoch >= 0) dump(read, cells);
     for (int beat = 0; beat < read.beats; beat++) begin
       bit [127:0] data;
@@ -306,6 +309,7 @@ class erf_sequencer_model;
     dat_vif.tvalid <= 1'b0;
     dat_vif.tlast  <= 1'b0;
     responses++;
+    if (sb != null) sb.response_done(read, read.epoch == epoch);
     if (read.epoch == epoch) begin
       outstanding[read.chan]--;
       sent_kinds[read.resp] = 1;
@@ -313,5 +317,6 @@ class erf_sequencer_model;
       stale_responses++;
     end
     if (sb != null) sb.read_answered(read);
+    sending = 0;
   endtask
 endclass

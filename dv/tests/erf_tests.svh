@@ -20,6 +20,9 @@ class erf_tests;
       "dr6_reset_quarantine": reset_quarantine();
       "reset_write_guard": reset_write_guard();
       "abort_mid_packet": abort_mid_packet();
+      "statistics": statistics();
+      "dr10_ten_iterations": ten_iterations();
+      "soft_step_limits": soft_step_limits();
       default: erf_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -37,8 +40,11 @@ class erf_tests;
   task play_base_setup();
     foreach (base.items[i]) begin
       if (base.items[i].kind == "job") break;
-      if (base.items[i].kind == "apb")
+      if (base.items[i].kind == "apb") begin
         env.apb.write(base.items[i].addr, base.items[i].data, base.items[i].expect_error);
+        if (base.items[i].addr >= 16'h0040 && base.items[i].addr < 16'h0080 && !base.items[i].expect_error)
+          env.seq.cap[(base.items[i].addr-16'h0040)/4] = int'(base.items[i].data[5:0]);
+      end
     end
   endtask
 
@@ -61,6 +67,11 @@ class erf_tests;
     job.exp_addr = source.exp_addr;
     job.exp_offs = source.exp_offs;
     job.check_desc = 1;
+    job.exp_decodes = source.exp_decodes;
+    job.exp_iterations = source.exp_iterations;
+    job.exp_early = source.exp_early;
+    job.exp_stalls_min = source.exp_stalls_min;
+    job.exp_stalls_max = source.exp_stalls_max;
     next_tag++;
     next_dram += 48'h10_0000;
     return job;
@@ -467,6 +478,316 @@ class erf_tests;
     wait_until_done(last);
     erf_log::check(env.dram.guard_responses == 2, $sformatf(
                    "%0d write responses consumed after the resets, expected 2", env.dram.guard_responses));
+  endtask
+
+  // Statistics window
+  localparam bit [15:0] STAT_BASE = 16'h0100;
+  localparam int STAT_WORDS = 40;
+  localparam int STAT_ITERATIONS = 10;
+  localparam int STAT_STALLS = 11;
+  localparam int STAT_BUF_WAIT = 13;
+  localparam int STAT_BUF_WAIT_SUM = 14;
+
+  function string stat_name(int index);
+    string names[16] = '{
+        "STAT_CLEAR",
+        "STAT_PAGE_READS",
+        "STAT_LEVEL_SENSES",
+        "STAT_RESP_GOOD",
+        "STAT_RESP_SHORT",
+        "STAT_RESP_LONG",
+        "STAT_RESP_FAIL",
+        "STAT_RESP_DROPPED",
+        "STAT_DECODES",
+        "STAT_DECODE_RESULTS",
+        "STAT_ITERATIONS",
+        "STAT_STALLS",
+        "STAT_EARLY",
+        "STAT_BUF_WAIT",
+        "STAT_BUF_WAIT_SUM",
+        "STAT_ERRORS"
+    };
+    if (index < 16) return names[index];
+    if (index < 24) return $sformatf("STAT_JOBS[%0d]", index - 16);
+    return $sformatf("STAT_LATENCY[%0d]", index - 24);
+  endfunction
+
+  task read_stat(int index, output bit [31:0] value);
+    env.apb.read(STAT_BASE + 16'(4 * index), value);
+  endtask
+
+  // Every counter against the testbench's own count, once the engine is idle. Buffer waits are not seen at the
+  // ports, so only their relation is checked here.
+  task compare_stats(string when);
+    bit [31:0] value[STAT_WORDS];
+    string shown;
+    env.cycles(64);
+    for (int i = 1; i < STAT_WORDS; i++) read_stat(i, value[i]);
+    erf_log::check(env.sb.decodes_unknown == 0, $sformatf(
+                   "%s: %0d records without the model's decoder activity", when, env.sb.decodes_unknown));
+    shown = "";
+    for (int i = 1; i < STAT_WORDS; i++) begin
+      if (value[i] != 0) shown = {shown, $sformatf(" %s=%0d", stat_name(i), value[i])};
+      if (i == STAT_BUF_WAIT || i == STAT_BUF_WAIT_SUM) continue;
+      if (i == STAT_STALLS) begin
+        erf_log::check(value[i] >= env.sb.stalls_min && value[i] <= env.sb.stalls_max, $sformatf(
+                       "%s: STAT_STALLS %0d, model %0d to %0d", when, value[i], env.sb.stalls_min, env.sb.stalls_max));
+        continue;
+      end
+      erf_log::check(longint'(value[i]) == env.sb.stat[i], $sformatf(
+                     "%s: %s reads %0d, testbench counted %0d", when, stat_name(i), value[i], env.sb.stat[i]));
+    end
+    erf_log::check(value[STAT_BUF_WAIT] <= value[STAT_BUF_WAIT_SUM] &&
+                       longint'(value[STAT_BUF_WAIT_SUM]) <= longint'(env.contexts) * longint'(value[STAT_BUF_WAIT]),
+                   $sformatf("%s: STAT_BUF_WAIT %0d against STAT_BUF_WAIT_SUM %0d", when, value[STAT_BUF_WAIT],
+                             value[STAT_BUF_WAIT_SUM]));
+    erf_log::note($sformatf("statistics %s:%s", when, shown));
+  endtask
+
+  task wait_responses_drained(int limit = 200000);
+    int waited = 0;
+    while ((env.seq.pending.size() != 0 || env.seq.sending) && waited++ < limit)
+      @(posedge env.ctl.clk);
+    if (env.seq.pending.size() != 0) erf_log::error("the sequencer still holds responses");
+  endtask
+
+  function void expect_no_decode(erf_job job);
+    job.exp_decodes = 0;
+    job.exp_iterations = 0;
+    job.exp_early = 0;
+    job.exp_stalls_min = 0;
+    job.exp_stalls_max = 0;
+  endfunction
+
+  // A mixed case with every kind of outcome, a stale response after rst and stopped jobs, then soft-buffer waits
+  // and STAT_CLEAR. Every counter is compared with the testbench's own count after each phase.
+  task statistics();
+    erf_case mixed;
+    erf_job lost[$];
+    erf_job held[$];
+    erf_job waiting[$];
+    erf_job dram_error, timed_out, aborted, again;
+    bit [31:0] valid, first_wait, first_sum, second_wait, second_sum, value, jobs_before;
+    longint first_cycle, second_cycle;
+    mixed = new(env, env.case_dir);
+    if (!mixed.load()) return;
+    base = mixed;
+    play_base_setup();
+    valid = 0;
+    foreach (mixed.items[i]) begin
+      if (mixed.items[i].kind == "job") break;
+      if (mixed.items[i].kind == "apb" && mixed.items[i].addr == 16'h000C) valid = mixed.items[i].data;
+    end
+
+    // rst with reads outstanding, their responses after it
+    env.job_agent.gap_percent = 0;
+    lost.push_back(clone(0));
+    lost.push_back(clone(3));
+    foreach (lost[i]) begin
+      lost[i].held = 1;
+      env.submit(lost[i]);
+    end
+    foreach (lost[i]) wait_until_reads(lost[i], 1);
+    env.cycles(env.seq.latency_max + 10);
+    env.reset(1'b0, 8);
+    env.apb.write(16'h000C, valid);
+    env.enable(1'b1);
+    env.cycles(50);
+    foreach (lost[i]) lost[i].held = 0;
+    wait_responses_drained();
+    erf_log::check(env.seq.stale_responses == 2, $sformatf(
+                   "%0d responses crossed the reset, expected 2", env.seq.stale_responses));
+    env.apb.write(16'h0024, 32'h1);
+    compare_stats("after the stale responses");
+    env.apb.write(16'h0014, 32'h3F);
+
+    // the model's case, which loads its tables again
+    env.enable(1'b0);
+    mixed.run();
+    check_quiet(mixed);
+    env.apb.write(16'h0014, 32'h3F);
+    compare_stats("after the model's case");
+
+    // outcomes the model does not give: DRAM error, timeout and abort with their responses held
+    dram_error = clone(4);
+    expect_outcome(dram_error, 3'd7);
+    env.dram.error_pages[dram_error.dram_addr()] = 2'b10;
+    env.submit(dram_error);
+    wait_until_done(dram_error);
+    timed_out = clone(5, 3000);
+    timed_out.held = 1;
+    expect_outcome(timed_out, 3'd5);
+    expect_no_decode(timed_out);
+    env.submit(timed_out);
+    wait_until_reads(timed_out, 1);
+    timed_out.stop_cycle = timed_out.accept_cycle + 3000;
+    aborted = clone(0);
+    aborted.held = 1;
+    expect_outcome(aborted, 3'd6);
+    expect_no_decode(aborted);
+    env.submit(aborted);
+    wait_until_reads(aborted, 1);
+    env.cycles(20);
+    abort_job(aborted);
+    wait_until_done(aborted);
+    wait_until_done(timed_out);
+    timed_out.held = 0;
+    aborted.held = 0;
+    wait_responses_drained();
+    env.apb.write(16'h0014, 32'h3F);
+    compare_stats("after the DRAM error, timeout and abort");
+
+    // Four jobs hold the four soft buffers, so the next two wait for a grant in every cycle until one is freed.
+    env.set_cap(2, 8);
+    foreach (mixed.case_jobs[i]) begin
+      if (i == 0 || i == 3 || i == 4 || i == 5) begin
+        erf_job job = clone(i);
+        job.held = 1;
+        held.push_back(job);
+        env.submit(job);
+      end
+    end
+    foreach (held[i]) wait_until_reads(held[i], 1);
+    waiting.push_back(clone(6));
+    waiting.push_back(clone(7));
+    foreach (waiting[i]) env.submit(waiting[i]);
+    env.job_agent.wait_idle();
+    env.cycles(200);
+    read_stat(STAT_BUF_WAIT, first_wait);
+    first_cycle = env.ctl.cycle;
+    read_stat(STAT_BUF_WAIT_SUM, first_sum);
+    env.cycles(2000);
+    read_stat(STAT_BUF_WAIT, second_wait);
+    second_cycle = env.ctl.cycle;
+    read_stat(STAT_BUF_WAIT_SUM, second_sum);
+    foreach (waiting[i])
+    erf_log::check(waiting[i].reads_seen == 0, $sformatf(
+                   "job 0x%04h issued a read while four jobs held the four soft buffers", waiting[i].tag));
+    erf_log::check(second_wait - first_wait == 32'(second_cycle - first_cycle), $sformatf(
+                   "STAT_BUF_WAIT rose by %0d over %0d cycles in which two contexts waited", second_wait - first_wait,
+                   second_cycle - first_cycle));
+    erf_log::check(second_sum - first_sum == 32'(2 * (second_cycle - first_cycle)), $sformatf(
+                   "STAT_BUF_WAIT_SUM rose by %0d over %0d cycles in which two contexts waited",
+                   second_sum - first_sum, second_cycle - first_cycle));
+    erf_log::note($sformatf("buffer waits over %0d cycles: STAT_BUF_WAIT +%0d, STAT_BUF_WAIT_SUM +%0d",
+                            second_cycle - first_cycle, second_wait - first_wait, second_sum - first_sum));
+    foreach (held[i]) held[i].held = 0;
+    foreach (held[i]) wait_until_done(held[i]);
+    foreach (waiting[i]) wait_until_done(waiting[i]);
+    compare_stats("after the buffer waits");
+
+    // STAT_CLEAR with bit 0 clear does nothing, with bit 0 set clears all, and the rest of the window refuses writes
+    read_stat(16, jobs_before);
+    env.apb.write(STAT_BASE, 32'hFFFF_FFFE);
+    read_stat(16, value);
+    erf_log::check(value == jobs_before && jobs_before != 0, $sformatf(
+                   "STAT_JOBS[0] %0d after a STAT_CLEAR write without bit 0, %0d before", value, jobs_before));
+    env.apb.read_check(STAT_BASE, 32'h0, '1, "STAT_CLEAR");
+    env.apb.write_strobe(STAT_BASE, 32'h1, 4'h1, 1'b1);
+    read_stat(16, value);
+    erf_log::check(value == jobs_before, "a STAT_CLEAR write with partial strobes cleared the counters");
+    env.apb.write(STAT_BASE + 16'h0004, 32'h0, 1'b1);
+    env.apb.write(16'h0140, 32'h0, 1'b1);
+    env.apb.write(STAT_BASE + 16'h00A0, 32'h0, 1'b1);
+    env.apb.write(STAT_BASE + 16'h00FC, 32'h0, 1'b1);
+    env.apb.read(STAT_BASE + 16'h00A0, value, 1'b1);
+    env.apb.read(STAT_BASE + 16'h00FC, value, 1'b1);
+    env.apb.read_check(STAT_BASE + 16'h009C, 32'h0, 32'h0, "STAT_LATENCY[15] is mapped");
+    env.apb.write(STAT_BASE, 32'h1);
+    env.sb.stat_clear();
+    compare_stats("after STAT_CLEAR");
+
+    // counting starts again from zero
+    again = clone(0);
+    env.submit(again);
+    wait_until_done(again);
+    again = clone(7);
+    env.submit(again);
+    wait_until_done(again);
+    compare_stats("after two jobs following STAT_CLEAR");
+    env.apb.write(16'h0014, 32'h3F);
+    $display("[tb] statistics saturate only after 2^32 events, which no simulation reaches, so saturation is not checked");
+  endtask
+
+  // Ten decoder iterations against the specification's budget of 6,400 cycles from the last soft beat. The end of
+  // each iteration is seen by polling STAT_ITERATIONS, so it is late by at most one poll period.
+  task ten_iterations();
+    erf_job job;
+    longint last_beat, seen_at[11], previous_poll, poll_gap, figure;
+    bit [31:0] count, stalls;
+    bit watching;
+    int polls, waited;
+    if (!load_base()) return;
+    play_base_setup();
+    env.apb.write(STAT_BASE, 32'h1);
+    env.sb.stat_clear();
+    job = clone(0);
+    erf_log::check(job.exp_decodes <= 1, "the measured job decodes more than once");
+    env.submit(job);
+    last_beat = -1;
+    watching = 1;
+    fork
+      while (watching) begin
+        @(negedge env.ctl.clk);
+        if (env.seq.dat_vif.tvalid === 1'b1 && env.seq.dat_vif.tready === 1'b1) last_beat = env.ctl.cycle;
+      end
+    join_none
+
+    count = 0;
+    previous_poll = -1;
+    poll_gap = 0;
+    polls = 0;
+    waited = 0;
+    foreach (seen_at[k]) seen_at[k] = -1;
+    while (count < 10 && waited++ < 400000) begin
+      bit [31:0] value;
+      read_stat(STAT_ITERATIONS, value);
+      polls++;
+      if (previous_poll >= 0 && env.ctl.cycle - previous_poll > poll_gap) poll_gap = env.ctl.cycle - previous_poll;
+      previous_poll = env.ctl.cycle;
+      for (int k = int'(count) + 1; k <= int'(value) && k <= 10; k++) seen_at[k] = env.ctl.cycle;
+      count = value;
+    end
+    watching = 0;
+    env.apb.read(STAT_BASE + 16'(4 * STAT_STALLS), stalls);
+    wait_until_done(job);
+    if (seen_at[10] < 0 || last_beat < 0) begin
+      erf_log::error($sformatf("STAT_ITERATIONS reached %0d, last read-data beat at %0d", count, last_beat));
+      return;
+    end
+    erf_log::check(job.responses_seen == 7, $sformatf("%0d responses before the decode, expected 7",
+                                                      job.responses_seen));
+    erf_log::check(last_beat < seen_at[1], "a read-data beat arrived after the first iteration ended");
+    figure = seen_at[10] - last_beat;
+    $display("[tb] DR-10: CIRC %0d, ten iterations end %0d cycles after the last soft beat (limit 6400)", env.z,
+             figure);
+    $display("[tb] DR-10: %0.1f cycles per iteration from the last soft beat, %0.1f between iterations 1 and 10",
+             real'(figure) / 10.0, real'(seen_at[10] - seen_at[1]) / 9.0);
+    $display("[tb] DR-10: first iteration seen %0d cycles after the last soft beat", seen_at[1] - last_beat);
+    $display("[tb] DR-10: STAT_STALLS %0d, model %0d to %0d", stalls, job.exp_stalls_min, job.exp_stalls_max);
+    $display("[tb] DR-10: STAT_ITERATIONS polled %0d times, every %0d cycles at most, so each end is seen up to %0d cycles late",
+             polls, poll_gap, poll_gap);
+    erf_log::check(figure <= 6400, $sformatf("ten iterations took %0d cycles from the last soft beat, limit 6400",
+                                             figure));
+  endtask
+
+  // Soft step words whose read count does not fit the build's soft bits are refused, then the case runs.
+  task soft_step_limits();
+    bit [15:0] step_lo;
+    bit [31:0] kept;
+    int reads[3] = '{3, 5, 7};
+    step_lo = 16'h0400 + 16'(((7 * 16 + 15) * 2) * 4);
+    env.apb.write(step_lo, 32'h0);
+    kept = 32'h0;
+    foreach (reads[i]) begin
+      bit [31:0] word = 32'd3 | (32'd16 << 4) | (32'd10 << 9) | (32'd1 << 14) | (32'(reads[i]) << 23);
+      bit refused = reads[i] > (1 << env.soft_bits) - 1;
+      env.apb.write(step_lo, word, refused);
+      if (!refused) kept = word;
+      env.apb.read_check(step_lo, kept, '1, $sformatf("step half after a soft %0d word", reads[i]));
+    end
+    env.apb.write(step_lo, 32'h0);
+    model_case();
   endtask
 
   // Expected read-back of a table word from the word last written
