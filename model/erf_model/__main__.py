@@ -9,7 +9,7 @@ import time
 
 import numpy as np
 
-from . import bp, cases, code, decoder, encode, flow, nand, stressed
+from . import bp, cases, code, decoder, encode, flow, nand, stressed, targets
 
 
 def command_code(args):
@@ -137,6 +137,15 @@ def command_stressed_reference(args):
     print(json.dumps(summary))
 
 
+def command_targets(args):
+    summary = targets.generate(args.circ, args.out, workers=args.jobs)
+    lines = targets.report_lines(summary)
+    with open(os.path.join(args.out, "summary.txt"), "w") as handle:
+        handle.writelines(line + "\n" for line in lines)
+    print("\n".join(lines))
+    print(f"wrote {args.out}/adaptive, {args.out}/static and {args.out}/targets.json")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m erf_model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -192,6 +201,12 @@ def main(argv=None):
     p.add_argument("--limit", type=int, help="run only the first jobs")
     p.add_argument("--program", type=int, help="run every job with this program")
     p.set_defaults(handler=command_stressed_reference)
+
+    p = sub.add_parser("targets", help="write the stressed set as job streams of the adaptive and static programs")
+    p.add_argument("--circ", type=int, default=64, choices=code.CIRC_SIZES)
+    p.add_argument("--jobs", type=int, default=2, help="worker processes")
+    p.add_argument("--out", default="build/targets")
+    p.set_defaults(handler=command_targets)
 
     args = parser.parse_args(argv)
     return args.handler(args) or 0

@@ -1,0 +1,188 @@
+"""Target cases of the stressed set: the adaptive and the static program as replayable job streams."""
+
+import json
+import multiprocessing
+import os
+import time
+
+import numpy as np
+
+from . import bp, calib, cases, code, flow, nand, regs, stressed
+
+# firmware tables of the adaptive program, all from the erfc model of the typical die
+TYPICAL_WEAR = 4500
+TYPICAL_RETENTION = 30
+TYPICAL_COUPLING = 8
+ADAPTIVE_DELTA = 8
+ADAPTIVE_SWEEP_STEP = 6
+
+ADAPTIVE_PROGRAM = [
+    {"op": "hard", "fail": 1, "iter": 15, "adaptive": 1},
+    {"op": "soft", "fail": 2, "iter": 20, "llr": 1, "reads": 3, "extend": 1, "delta": ADAPTIVE_DELTA},
+    {"op": "soft", "fail": 3, "iter": 20, "llr": 2, "reads": 5, "extend": 1, "delta": ADAPTIVE_DELTA},
+    {"op": "soft", "fail": 4, "iter": 30, "llr": 3, "reads": 7, "extend": 1, "delta": ADAPTIVE_DELTA},
+    {"op": "calibrate", "fail": 5, "iter": 30, "llr": 7},
+    {"op": "calibrate", "fail": 6, "iter": 30, "llr": 7},
+    {"op": "sweep", "fail": 7, "mask": 7, "sweep_step": ADAPTIVE_SWEEP_STEP},
+    {"op": "soft", "fail": 8, "iter": 30, "llr": 3, "reads": 7, "delta": ADAPTIVE_DELTA},
+    {"op": "calibrate", "fail": 9, "iter": 30, "llr": 7},
+    {"op": "calibrate", "fail": 16, "iter": 30, "llr": 7},
+]
+
+PROGRAMS = {"adaptive": 1, "static": 0}
+
+
+def adaptive_tables(delta=ADAPTIVE_DELTA):
+    """Soft LLR tables for 3, 5 and 7 reads at the program's delta, middle page of the typical die."""
+    center = bp.ideal_center(nand.MIDDLE, TYPICAL_WEAR, TYPICAL_RETENTION, TYPICAL_COUPLING)
+    tables = {}
+    for table, reads in ((1, 3), (2, 5), (3, 7)):
+        nats = bp.ideal_bin_llrs(nand.MIDDLE, center, delta, reads, TYPICAL_WEAR, TYPICAL_RETENTION,
+                                 TYPICAL_COUPLING)
+        tables[str(table)] = calib.llr_from_nats(nats)
+    return tables
+
+
+def retry_seed(dies=stressed.DIES):
+    """Every retry-state entry of the set's dies starts at the typical die's best offsets for its page type."""
+    seed = []
+    for channel, die, *_ in dies:
+        for page_type in range(3):
+            offsets = bp.ideal_center(page_type, TYPICAL_WEAR, TYPICAL_RETENTION, TYPICAL_COUPLING)
+            seed.append([channel, die, 0, page_type, offsets])
+    return seed
+
+
+def target_case(z, chosen, verdicts, which):
+    """Case description of the set run by one program, adaptive or static."""
+    description = stressed.set_case(z, chosen, verdicts, program=PROGRAMS[which])
+    description.pop("measure")
+    if which == "adaptive":
+        description["programs"] = {"1": ADAPTIVE_PROGRAM}
+        description["llr_tables"] = adaptive_tables()
+        description["offset_sets"] = {}
+        description["retry_state"] = retry_seed()
+    else:
+        description["programs"] = {"0": stressed.STATIC_PROGRAM}
+    description["description"] = f"{description['description']} Program: {which}."
+    return description
+
+
+# generation
+
+def _page_lines(index, address, page):
+    lines = [f"page {index} {address:012x}"]
+    lines += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
+    return lines
+
+
+def write_case(description, out_dir):
+    """Run the case through the flow model and write every file the testbench replays, with the expected
+    records, reads and pages. Returns one row per job."""
+    z = int(description["circ"])
+    os.makedirs(os.path.join(out_dir, "images"), exist_ok=True)
+    registers = regs.Registers(z)
+    dies = flow.DieArray(z, description["dies"])
+    engine = flow.Engine(z, registers, dies)
+
+    stimulus = []
+    for address, data in cases.apb_setup(description, z):
+        if not registers.write(address, data):
+            raise ValueError(f"table write {address:04x} refused")
+        stimulus.append(f"apb {address:04x} {data:08x} 0")
+
+    records, reads, dram, pages, rows = [], [], [], [], []
+    for index, job in enumerate(description["jobs"]):
+        beats = flow.job_beats(job)
+        (result,), _ = engine.feed(beats)
+        stimulus += [f"job {tlast} {data:016x}" for tlast, data in beats]
+        stimulus.append(f"wait {index + 1}")
+
+        completion = result.completion
+        records += [f"{beat:016x}" for beat in completion.beats()]
+        reads += [f"{index} {address:016x} {offsets:016x}" for address, offsets in result.reads]
+        expected = dies.expected_page(job)
+        pages += _page_lines(index, cases._number(job["dram"]), expected)
+        if result.dram is not None:
+            dram += _page_lines(index, result.dram[0], result.dram[1])
+        summary = completion.summary()
+        rows.append({"tag": completion.tag, "channel": job["channel"], "die": job["die"],
+                     "page_type": job["page_type"], "wordline": job["wordline"], "outcome": summary["outcome"],
+                     "reason": summary["reason"], "good": result.dram is not None and result.dram[1] == expected,
+                     "reads": completion.reads, "decodes": completion.decodes, "steps": completion.steps,
+                     "last_step": completion.last_step, "offsets": summary["offsets"]})
+
+    cases._write_lines(os.path.join(out_dir, "stimulus.txt"), stimulus)
+    cases._write_dies(description, dies, out_dir)
+    cases._write_lines(os.path.join(out_dir, "faults.txt"), [])
+    code.build(z).write_hex(os.path.join(out_dir, "code"))
+    cases._write_lines(os.path.join(out_dir, "expected_cpl.hex"), records)
+    cases._write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
+    cases._write_lines(os.path.join(out_dir, "expected_dram.txt"), dram)
+    cases._write_lines(os.path.join(out_dir, "expected_pages.txt"), pages)
+    cases._write_lines(os.path.join(out_dir, "manifest.txt"), [
+        f"circ {z}", f"completions {len(rows)}", f"reads {len(reads)}", f"pages {len(dram) // (z + 1)}",
+        "faults 0"])
+    with open(os.path.join(out_dir, "case.json"), "w") as handle:
+        json.dump(description, handle, indent=1)
+        handle.write("\n")
+    return rows
+
+
+def figures(rows):
+    """Recovered pages, read counts and misses of one program on the set."""
+    recovered = [row for row in rows if row["outcome"] == "corrected" and row["good"]]
+    reads = sorted(row["reads"] for row in recovered)
+    return {
+        "pages": len(rows),
+        "recovered": len(recovered),
+        "recovered_percent": round(100.0 * len(recovered) / len(rows), 1) if rows else None,
+        "median_reads": float(np.median(reads)) if reads else None,
+        "read_histogram": {str(k): reads.count(k) for k in sorted(set(reads))},
+        "misses": [{key: row[key] for key in ("tag", "channel", "die", "page_type", "wordline", "outcome", "reason",
+                                              "reads")}
+                   for row in rows if row not in recovered],
+    }
+
+
+def _write_task(arguments):
+    description, out_dir = arguments
+    rows = write_case(description, out_dir)
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump(rows, handle, indent=1)
+        handle.write("\n")
+    return rows
+
+
+def generate(z, out_dir, workers=2, size=stressed.SET_SIZE):
+    """Select the set, write the adaptive and the static case, and summarize the model's figures."""
+    start = time.perf_counter()
+    chosen, verdicts = stressed.select(z, size=size, workers=workers)
+    selected = time.perf_counter()
+    tasks = [(target_case(z, chosen, verdicts, which), os.path.join(out_dir, which)) for which in PROGRAMS]
+    if workers > 1:
+        with multiprocessing.Pool(min(workers, len(tasks))) as pool:
+            results = pool.map(_write_task, tasks)
+    else:
+        results = [_write_task(task) for task in tasks]
+    done = time.perf_counter()
+    summary = {"circ": z, "selection": verdicts,
+               "seconds": {"selection": round(selected - start, 1), "cases": round(done - selected, 1)}}
+    for which, rows in zip(PROGRAMS, results):
+        summary[which] = figures(rows)
+    with open(os.path.join(out_dir, "targets.json"), "w") as handle:
+        json.dump(summary, handle, indent=1)
+        handle.write("\n")
+    return summary
+
+
+def report_lines(summary):
+    lines = [f"stressed set at Z={summary['circ']}: {summary['adaptive']['pages']} pages, "
+             f"selection {summary['seconds']['selection']} s, cases {summary['seconds']['cases']} s"]
+    for which in PROGRAMS:
+        result = summary[which]
+        histogram = " ".join(f"{reads}:{count}" for reads, count in result["read_histogram"].items())
+        lines.append(f"{which:9s} recovered {result['recovered']} ({result['recovered_percent']} %), "
+                     f"median reads {result['median_reads']}, reads {histogram}")
+        lines.append(f"{'':9s} misses {[miss['tag'] for miss in result['misses']]}")
+    return lines
