@@ -19,12 +19,18 @@ class erf_case;
   string               fault_kind                                  [$];
   int                  total_completions;
   bit                  serial;  // honor every wait of the stimulus
+  bit                  reorder;  // a job may start ahead of an earlier one that waits
+  erf_job              waiting                                     [$];
+  int                  submitted;
+  int                  limit;  // cycles any one wait of the case may take
   bit                  loaded;
 
   function new(erf_env env, string dir);
     this.env = env;
     this.dir = dir;
     serial   = $test$plusargs("SERIAL");
+    reorder  = $test$plusargs("REORDER");
+    if (!$value$plusargs("CASE_CYCLES=%d", limit)) limit = 2_000_000;
   endfunction
 
   function int open_file(string name, output int fd);
@@ -210,6 +216,12 @@ class erf_case;
     end
     $fclose(fd);
 
+    fd = $fopen({dir, "/expected_pages.txt"}, "r");
+    if (fd != 0) begin
+      if (!load_pages(fd)) return 0;
+      $fclose(fd);
+    end
+
     // decoder activity per completion, written for the cases whose statistics a test compares
     fd = $fopen({dir, "/decodes.txt"}, "r");
     if (fd != 0) begin
@@ -269,6 +281,35 @@ class erf_case;
     return 1;
   endfunction
 
+  // Pages of a measured case, in the format of expected_dram.txt
+  function bit load_pages(int fd);
+    string line, word;
+    int index, beat_number;
+    bit [47:0] page_addr;
+    bit [127:0] beat;
+    erf_job page_job = null;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "page") begin
+        void'($sscanf(line, "page %d %h", index, page_addr));
+        if (index < 0 || index >= case_jobs.size() || page_addr != case_jobs[index].dram_addr()) begin
+          erf_log::error($sformatf("expected_pages.txt: page %0d at %012h matches no job", index, page_addr));
+          return 0;
+        end
+        page_job = case_jobs[index];
+        page_job.have_true_page = 1;
+        page_job.true_page = new[16 * env.z];
+        beat_number = 0;
+      end else if (page_job != null && $sscanf(line, "%h", beat) == 1 && beat_number < env.z) begin
+        for (int b = 0; b < 16; b++) page_job.true_page[beat_number*16+b] = beat[8*b+:8];
+        beat_number++;
+      end
+    end
+    return 1;
+  endfunction
+
   // A job waits for the jobs before it when the model's result could depend on their order.
   function bit conflicts(erf_job job);
     foreach (case_jobs[i]) begin
@@ -305,10 +346,14 @@ class erf_case;
           ));
   endtask
 
-  task run(int limit = 2_000_000);
-    int submitted = 0;
+  task run();
+    submitted = 0;
+    waiting.delete();
     foreach (items[i]) begin
       erf_case_item item = items[i];
+      if (reorder && item.kind == "apb") begin
+        submit_ready(1);
+      end
       if (item.kind == "apb") begin
         // table writes must not meet running jobs
         env.job_agent.wait_idle();
@@ -317,12 +362,23 @@ class erf_case;
         if (item.addr >= 16'h0040 && item.addr < 16'h0080 && !item.expect_error)
           env.seq.cap[(item.addr-16'h0040)/4] = int'(item.data[5:0]);
       end else if (item.kind == "job") begin
+        if (reorder && !serial) begin
+          waiting.push_back(item.job);
+          submit_ready(0);
+          continue;
+        end
         if (serial) begin
           env.job_agent.wait_idle();
           wait_first(submitted, limit);
         end else begin
           int waited = 0;
-          while (conflicts(item.job) && waited++ < limit) @(posedge env.ctl.clk);
+          while (conflicts(item.job) && waited < limit) begin
+            @(posedge env.ctl.clk);
+            waited++;
+          end
+          if (waited >= limit)
+            erf_log::error($sformatf("job 0x%04h still waits for an earlier job after %0d cycles", item.job.tag,
+                                     limit));
         end
         env.submit(item.job);
         submitted++;
@@ -331,7 +387,73 @@ class erf_case;
         wait_first(item.count, limit);
       end
     end
+    submit_ready(1);
     env.job_agent.wait_idle();
     wait_first(case_jobs.size(), limit);
   endtask
+
+  // Sends every waiting job that no unfinished earlier job holds back, and with drain set keeps at it until none is
+  // left. The scan is repeated only when a record arrives, because only a completion can free a job.
+  task submit_ready(bit drain);
+    int records_seen = -1;
+    int waited = 0;
+    while (waiting.size() != 0) begin
+      if (env.sb.records != records_seen) begin
+        records_seen = env.sb.records;
+        waited = 0;
+        for (int k = 0; k < waiting.size(); k++) begin
+          if (!conflicts(waiting[k])) begin
+            env.submit(waiting[k]);
+            submitted++;
+            waiting.delete(k);
+            k--;
+          end
+        end
+      end
+      if (!drain || waiting.size() == 0) break;
+      @(posedge env.ctl.clk);
+      if (++waited >= limit) begin
+        erf_log::error($sformatf("%0d jobs still wait for earlier jobs after %0d cycles without a record",
+                                 waiting.size(), limit));
+        break;
+      end
+    end
+  endtask
+
+  // One line per job of the case from the engine's own record: tag, channel, die, plane, page type, wordline, outcome,
+  // reason, reads, latency field and whether the DRAM page equals the page the job must deliver (1 or 0, - when
+  // nothing may have been written, ? when the case gives no such page). A job without a record ends in "none".
+  function void write_results(string path);
+    int fd = $fopen(path, "w");
+    if (fd == 0) begin
+      erf_log::error($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "# tag channel die plane page_type wordline outcome reason reads latency page");
+    foreach (case_jobs[i]) begin
+      erf_job job = case_jobs[i];
+      string head = $sformatf("%0d %0d %0d %0d %0d %0d", job.tag, job.chan(), job.die(), job.plane(), job.ptype(),
+                              job.wl());
+      if (job.completions == 0) begin
+        $fdisplay(fd, "%s none", head);
+      end else begin
+        bit [2:0] outcome = job.got_record[0][18:16];
+        string page = "-";
+        if (outcome == 3'd0 || outcome == 3'd1) begin
+          byte unsigned seen[];
+          env.dram.read_page(job.dram_addr(), seen);
+          page = job.have_true_page ? "1" : "?";
+          if (job.have_true_page) begin
+            foreach (seen[k]) begin
+              if (seen[k] != job.true_page[k]) page = "0";
+            end
+          end
+        end
+        $fdisplay(fd, "%s %0d %0d %0d %0d %s", head, outcome, job.got_record[0][23:20], job.got_record[0][29:24],
+                  job.got_record[1][31:0], page);
+      end
+    end
+    $fclose(fd);
+    erf_log::note($sformatf("wrote %0d job results to %s", case_jobs.size(), path));
+  endfunction
 endclass

@@ -30,6 +30,9 @@ class erf_job;
   bit [3:0] exp_reason;
   bit have_page;
   byte unsigned exp_page[];
+  // the page the job must deliver whether or not the model recovers it (measured cases)
+  bit have_true_page;
+  byte unsigned true_page[];
   bit [63:0] exp_addr[$];  // expected descriptor beats, tags ignored
   bit [63:0] exp_offs[$];
   bit exp_used[int];

@@ -898,9 +898,11 @@ class erf_tests;
   // Every job of a model case, pipelined where the model's result cannot depend on order
   task model_case();
     erf_case test_case = new(env, env.case_dir);
+    string results;
     if (!test_case.load()) return;
     test_case.run();
     check_quiet(test_case);
+    if ($value$plusargs("RESULTS=%s", results)) test_case.write_results(results);
   endtask
 
   // After a case the engine is idle and ERR_CAUSE holds exactly the causes the case provoked.
