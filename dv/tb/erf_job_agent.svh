@@ -31,12 +31,21 @@ class erf_job;
   bit [3:0] exp_reason;
   bit have_page;
   byte unsigned exp_page[];
+  // the page the job must deliver whether or not the model recovers it (measured cases)
+  bit have_true_page;
+  byte unsigned true_page[];
   bit [63:0] exp_addr[$];  // expected descriptor beats, tags ignored
   bit [63:0] exp_offs[$];
   bit exp_used[int];
   bit check_desc;
   bit [63:0] got_record[4];
   int member_outstanding;  // stripe member reads issued and not yet answered
+  // the model's decoder activity for the statistics counters, exp_decodes -1 when unknown
+  int exp_decodes = -1;
+  int exp_iterations;
+  int exp_early;
+  int exp_stalls_min;
+  int exp_stalls_max;
 
   function bit [2:0] program_field();
     return beats[0][18:16];

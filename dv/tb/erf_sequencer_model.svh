@@ -70,34 +70,35 @@ endclass
 typedef class erf_scoreboard;
 
 class erf_sequencer_model;
-  virtual erf_axis_if #(64, 1)         rd_vif;
-  virtual erf_axis_if #(128, 8)        dat_vif;
-  virtual erf_tb_ctl_if                ctl;
-  erf_rng                              rng;
-  erf_nand_model                       nand_model;
-  erf_scoreboard                       sb;
-  int                                  z;
-  int                                  page_beats;
+  virtual erf_axis_if #(64, 1) rd_vif;
+  virtual erf_axis_if #(128, 8) dat_vif;
+  virtual erf_tb_ctl_if ctl;
+  erf_rng rng;
+  erf_nand_model nand_model;
+  erf_scoreboard sb;
+  int z;
+  int page_beats;
 
-  int                                  ready_percent                                                         = 80;
-  int                                  gap_percent                                                           = 5;
-  int                                  latency_min                                                           = 40;
-  int                                  latency_max                                                           = 400;
-  int                                  cap                                                             [16];
-  int                                  outstanding                                                     [16];
-  int                                  max_outstanding                                                 [16];
-  erf_read                             pending                                                         [ $];
-  erf_injection                        injections                                                      [ $];
-  bit                           [63:0] lone_addr_beat;
-  bit                                  have_addr_beat;
-  int                                  epoch;
-  int                                  reads;
-  int                                  responses;
-  int                                  discarded_addr_beats;
-  int                                  stale_responses;  // answers to reads issued before the last rst
-  bit                                  sent_kinds[erf_resp_e];  // response classes since the last rst
-  bit                                  hold_responses;  // tests freeze the response side
-  bit                                  reverse_order;
+  int ready_percent = 80;
+  int gap_percent = 5;
+  int latency_min = 40;
+  int latency_max = 400;
+  int cap[16];
+  int outstanding[16];
+  int max_outstanding[16];
+  erf_read pending[$];
+  erf_injection injections[$];
+  bit [63:0] lone_addr_beat;
+  bit have_addr_beat;
+  int epoch;
+  int reads;
+  int responses;
+  int discarded_addr_beats;
+  int stale_responses;  // answers to reads issued before the last rst
+  bit sent_kinds[erf_resp_e];  // response classes since the last rst
+  bit hold_responses;  // tests freeze the response side
+  bit reverse_order;
+  bit sending;  // a response is on the port
 
   function new(virtual erf_axis_if #(64, 1) rd_vif, virtual erf_axis_if #(128, 8) dat_vif, virtual erf_tb_ctl_if ctl,
                erf_rng rng, erf_nand_model nand_model, int z);
@@ -152,6 +153,7 @@ class erf_sequencer_model;
       if (have_addr_beat) discarded_addr_beats++;
       lone_addr_beat = beat;
       have_addr_beat = 1;
+      if (sb != null) sb.address_beat(beat[6]);
       // credit counts from the address beat
       outstanding[beat[13:10]]++;
       if (outstanding[beat[13:10]] > max_outstanding[beat[13:10]])
@@ -231,9 +233,9 @@ class erf_sequencer_model;
     int due[$];
     int newest;
     foreach (pending[i])
-      if (pending[i].due_cycle <= ctl.cycle && (pending[i].job == null || !pending[i].job.held)) due.push_back(i);
+    if (pending[i].due_cycle <= ctl.cycle && (pending[i].job == null || !pending[i].job.held)) due.push_back(i);
     if (due.size() == 0) return -1;
-    if (!reverse_order) return due[rng.range(0, due.size() - 1)];
+    if (!reverse_order) return due[rng.range(0, due.size()-1)];
     newest = due[0];
     foreach (due[i]) if (pending[due[i]].issue_cycle > pending[newest].issue_cycle) newest = due[i];
     return newest;
@@ -278,6 +280,7 @@ class erf_sequencer_model;
   endfunction
 
   task send(erf_read read, const ref bit cells[]);
+    sending = 1;
     if (read.resp == ERF_RESP_GOOD && read.epoch >= 0) dump(read, cells);
     for (int beat = 0; beat < read.beats; beat++) begin
       bit [127:0] data;
@@ -295,7 +298,7 @@ class erf_sequencer_model;
       end
       dat_vif.tvalid <= 1'b1;
       dat_vif.tdata  <= data;
-      dat_vif.tuser  <= beat == 0 ? {status, read.tag} : {2'd0, 6'(rng.range(0, 63))};
+      dat_vif.tuser  <= {status, read.tag};
       dat_vif.tlast  <= beat == read.beats - 1;
       done = 0;
       while (!done) begin
@@ -307,6 +310,7 @@ class erf_sequencer_model;
     dat_vif.tvalid <= 1'b0;
     dat_vif.tlast  <= 1'b0;
     responses++;
+    if (sb != null) sb.response_done(read, read.epoch == epoch);
     if (read.epoch == epoch) begin
       outstanding[read.chan]--;
       sent_kinds[read.resp] = 1;
@@ -314,5 +318,6 @@ class erf_sequencer_model;
       stale_responses++;
     end
     if (sb != null) sb.read_answered(read);
+    sending = 0;
   endtask
 endclass
