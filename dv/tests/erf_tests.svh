@@ -611,6 +611,8 @@ class erf_tests;
     second.held = 0;
     wait_until_done(first);
     wait_until_done(second);
+  endtask
+
   // Statistics window
   localparam bit [15:0] STAT_BASE = 16'h0100;
   localparam int STAT_WORDS = 40;
