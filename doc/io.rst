@@ -59,12 +59,14 @@ A grant has these steps, one per cycle:
      - arbitration. On a grant the group's index and count advance and ``reads_used`` and the context's outstanding count
        go up. The tag is the lowest free tag, found one cycle earlier.
    * - t + 1
-     - select. The group's fields are read for the granted context. The tag table entry is written, the tag is marked
-       busy and the channel count goes up. The offset step (``delta * k``) is formed.
+     - select. The group's fields are read for the granted context, and the read's index is taken as one below the
+       group's advanced index. The tag table entry is written, the tag is marked busy and the channel count goes up.
    * - t + 2
-     - build. Offsets are added and saturated, and both beats are written into a two-entry descriptor queue.
+     - build. The offset step (``delta * k``) is formed, and the address beat, the center offsets and the step are
+       written into a two-entry descriptor queue.
    * - t + 3
-     - the descriptor moves from the queue into the output register.
+     - the descriptor moves from the queue into the output register. The step is added to the center offsets and
+       saturated on the way, which gives the offsets beat.
    * - t + 4, t + 5
      - address beat, then offsets beat with ``TLAST``, each held until ``m_rd_tready``.
 

@@ -16,7 +16,9 @@ Results
 -------
 
 Measured by ``make synth`` with the RTL of all units as it stood when the long paths below were fixed. The flow
-sequencer, read issuer and calibration were still changing at that point, so their rows will move.
+sequencer and calibration were still changing at that point, so their rows will move. The rows of the read issuer and
+the statistics unit come from a later run, made after their own paths were fixed, and the totals do not include that
+run.
 
 .. list-table::
    :header-rows: 1
@@ -72,11 +74,11 @@ sequencer, read issuer and calibration were still changing at that point, so the
      - packet context to the class register
    * - ``u_issue``
      - ``erf_read_issue``
-     - 26,594
-     - 3,819
+     - 26,479
+     - 3,812
      - 0
-     - -63
-     - channel counters to the selected context index
+     - 116
+     - channel counters to the outstanding count of a context
    * - ``u_llr``
      - ``erf_llr_map``
      - 72,629
@@ -105,6 +107,13 @@ sequencer, read issuer and calibration were still changing at that point, so the
      - 12
      - 737
      - context register to a soft buffer address
+   * - ``u_stats``
+     - ``erf_stats``
+     - 7,427
+     - 1,018
+     - 0
+     - 155
+     - decoder iteration count to its step subtract
    * - total
      -
      - 462,446
@@ -121,9 +130,10 @@ command register into the read issuer's context selection.
 Paths we fixed
 --------------
 
-The first run met the layout estimate, but three paths failed by far in the ideal timing. Each was fixed in the RTL
-without touching the clock or the constraints, and the decoder unit tests and the top-level tests were run again
-after each change.
+The first run met the layout estimate, but several paths failed by far in the ideal timing. Each was fixed in the RTL
+without touching the clock or the constraints, and the unit tests of the changed unit and the top-level tests were
+run again after each change. Where the fix removed the failing endpoint, the slack after it is the worst slack of
+the unit.
 
 .. list-table::
    :header-rows: 1
@@ -148,6 +158,28 @@ after each change.
      - 115
      - The completion queue keeps its own copy of the cycle counter, one cycle ahead, so the subtract starts from
        local registers.
+   * - ``u_issue`` selected context into the offset step
+     - -113
+     - 116
+     - The step is formed one cycle later, from the delta, series and index taken at select, and goes through the
+       descriptor queue beside the center offsets. The offsets are added and saturated as the descriptor leaves the
+       queue, so every beat reaches the port in the same cycle as before.
+   * - ``u_issue`` channel counters to the selected read index
+     - -63
+     - 116
+     - The index is read at select rather than at the grant. The grant has advanced the group's index by then, so
+       the read's index is one below it.
+   * - ``u_stats`` decoder stall count into its 32-bit saturating add
+     - -73
+     - 155
+     - The low halves of the two decoder counters are added to the next step one cycle early, so the count itself
+       adds only the high halves. A flag holds a saturated counter at its limit until the next clear.
+   * - ``u_stats`` page read count into its 32-bit saturating add
+     - -122
+     - 155
+     - This path came up once the decoder counters were fixed. The other counters add less than 2\ :sup:`16` a
+       cycle, so the high half takes the carry of the low half by choosing between itself and itself plus one, which
+       are both ready before the carry.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -181,14 +213,6 @@ them to their owners. The best slack is the best seen over the runs made for the
      - -69
      - -69
      - ``rtl/flow/erf_flow_alloc.v``
-   * - channel counters to the selected context index
-     - -63
-     - -25
-     - ``rtl/io/erf_read_issue.v``
-   * - selected context to the read step register
-     - -37
-     - -37
-     - ``rtl/io/erf_read_issue.v``
    * - grant queue pointer to its count
      - -34
      - -34

@@ -45,6 +45,7 @@ module erf_stats (
   localparam GEN_SHIFT = $clog2(G);
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam HALF_W = COUNT_W / 2;
   localparam OUTCOMES = 8;
   localparam BINS = 16;
   localparam BIN_W = 4;
@@ -387,7 +388,11 @@ module erf_stats (
   end
 
   // increments
+  // Only the bound checker reads the low halves of the two decoder steps, which are added a cycle early, and the
+  // high halves of the other increments, which are always zero.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [COUNTERS*COUNT_W-1:0] increments;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @* begin
     increments = {COUNTERS * COUNT_W{1'b0}};
@@ -414,14 +419,64 @@ module erf_stats (
     end
   end
 
+  // low halves of the two decoder counters, one cycle ahead
+  // A whole step of 32 bits would put a 32-bit carry chain and the saturation into one cycle. We add the low half of
+  // the next count to the low half of the next step one cycle early, so the count itself adds only the high halves.
+  // After a saturation the early sum is no longer kept, so a flag holds the counter at its limit until the clear.
+  wire [HALF_W-1:0] iter_step_low_next = iter_now_reg[HALF_W-1:0] - iter_last_reg[HALF_W-1:0];
+  wire [HALF_W-1:0] stall_step_low_next = stall_now_reg[HALF_W-1:0] - stall_last_reg[HALF_W-1:0];
+  reg [HALF_W:0] iter_low_reg;
+  reg [HALF_W:0] stall_low_reg;
+  reg iter_full_reg;
+  reg stall_full_reg;
+  wire [HALF_W:0] iter_high = {1'b0, counts_reg[C_ITERATIONS*COUNT_W+HALF_W+:HALF_W]}
+      + {1'b0, increments[C_ITERATIONS*COUNT_W+HALF_W+:HALF_W]} + {{HALF_W{1'b0}}, iter_low_reg[HALF_W]};
+  wire [HALF_W:0] stall_high = {1'b0, counts_reg[C_STALLS*COUNT_W+HALF_W+:HALF_W]}
+      + {1'b0, increments[C_STALLS*COUNT_W+HALF_W+:HALF_W]} + {{HALF_W{1'b0}}, stall_low_reg[HALF_W]};
+  wire iter_saturate = iter_full_reg || iter_high[HALF_W];
+  wire stall_saturate = stall_full_reg || stall_high[HALF_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      iter_low_reg   <= {(HALF_W + 1) {1'b0}};
+      stall_low_reg  <= {(HALF_W + 1) {1'b0}};
+      iter_full_reg  <= 1'b0;
+      stall_full_reg <= 1'b0;
+    end else if (clear_reg) begin
+      iter_low_reg   <= {1'b0, iter_step_low_next};
+      stall_low_reg  <= {1'b0, stall_step_low_next};
+      iter_full_reg  <= 1'b0;
+      stall_full_reg <= 1'b0;
+    end else begin
+      iter_low_reg   <= {1'b0, iter_low_reg[HALF_W-1:0]} + {1'b0, iter_step_low_next};
+      stall_low_reg  <= {1'b0, stall_low_reg[HALF_W-1:0]} + {1'b0, stall_step_low_next};
+      iter_full_reg  <= iter_saturate;
+      stall_full_reg <= stall_saturate;
+    end
+  end
+
   // saturating counters, a clear drops the increments of its own cycle
   wire [COUNTERS*COUNT_W-1:0] counts_next;
 
   genvar n;
   generate
     for (n = 0; n < COUNTERS; n = n + 1) begin : g_counter
-      wire [COUNT_W:0] sum = {1'b0, counts_reg[n*COUNT_W+:COUNT_W]} + {1'b0, increments[n*COUNT_W+:COUNT_W]};
-      assign counts_next[n*COUNT_W+:COUNT_W] = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+      if (n == C_ITERATIONS) begin : g_iterations
+        assign counts_next[n*COUNT_W+:COUNT_W] = iter_saturate ? COUNT_MAX
+            : {iter_high[HALF_W-1:0], iter_low_reg[HALF_W-1:0]};
+      end else if (n == C_STALLS) begin : g_stalls
+        assign counts_next[n*COUNT_W+:COUNT_W] = stall_saturate ? COUNT_MAX
+            : {stall_high[HALF_W-1:0], stall_low_reg[HALF_W-1:0]};
+      end else begin : g_add
+        // The other increments stay below 2^16, so the high half only counts the carry of the low half, and both
+        // its values are ready before that carry.
+        wire [COUNT_W-1:0] count = counts_reg[n*COUNT_W+:COUNT_W];
+        wire [HALF_W:0] low = {1'b0, count[HALF_W-1:0]} + {1'b0, increments[n*COUNT_W+:HALF_W]};
+        wire [HALF_W-1:0] high_up = count[COUNT_W-1:HALF_W] + 1'b1;
+        wire high_full = &count[COUNT_W-1:HALF_W];
+        assign counts_next[n*COUNT_W+:COUNT_W] = (low[HALF_W] && high_full) ? COUNT_MAX
+            : {(low[HALF_W] ? high_up : count[COUNT_W-1:HALF_W]), low[HALF_W-1:0]};
+      end
     end
   endgenerate
 

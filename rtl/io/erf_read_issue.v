@@ -79,7 +79,8 @@ module erf_read_issue (
   localparam INDEX_W = 5;
   localparam OFFSET_W = `ERF_OFFSET_W;
   localparam STEP_W = 13;
-  localparam DESC_W = 128;
+  localparam ADDR_W = 64;
+  localparam DESC_W = ADDR_W + TAG_W + `ERF_OFFSETS_W + STEP_W + 1;
   localparam DESC_SLOTS = 2;
   localparam SLOT_W = 2;
   localparam [SLOT_W-1:0] SLOT_LIMIT = DESC_SLOTS;
@@ -238,14 +239,11 @@ module erf_read_issue (
   reg sel_cut_reg;
   reg [CTX_W-1:0] sel_ctx_reg;
   reg [TAG_W-1:0] sel_tag_reg;
-  reg [INDEX_W-1:0] sel_index_reg;
   wire sel_issue = sel_valid_reg && !sel_cut_reg;
   wire [CHAN_W-1:0] sel_chan = pend_chan_reg[sel_ctx_reg];
-  wire [7:0] sel_delta = pend_delta_reg[sel_ctx_reg];
-  wire [1:0] sel_series = pend_series_reg[sel_ctx_reg];
-  reg [STEP_W-1:0] sel_step;
-  reg [STEP_W-1:0] soft_amount;
-  reg [STEP_W-1:0] sweep_amount;
+  // The grant advanced the group's index, and no new group reaches a context in its grant cycle, so the read's
+  // index is one below the stored one. This keeps the index read off the arbitration path.
+  wire [INDEX_W-1:0] sel_index = pend_next_reg[sel_ctx_reg] - 1'b1;
 
   // descriptor fields, two cycles after the grant
   reg build_valid_reg;
@@ -259,11 +257,22 @@ module erf_read_issue (
   reg [`ERF_BLOCK_W-1:0] build_block_reg;
   reg [`ERF_WL_W-1:0] build_wl_reg;
   reg [`ERF_OFFSETS_W-1:0] build_center_reg;
-  reg [STEP_W-1:0] build_step_reg;
-  reg build_slot0_only_reg;
-  reg [`ERF_OFFSETS_W-1:0] build_offsets;
+  reg [7:0] build_delta_reg;
+  reg [1:0] build_series_reg;
+  reg [3:0] build_index_reg;
+  wire build_slot0_only = (build_series_reg == SERIES_SWEEP);
+  reg [STEP_W-1:0] sel_step;
+  reg [STEP_W-1:0] soft_amount;
+  reg [STEP_W-1:0] sweep_amount;
+  reg [ADDR_W-1:0] address_beat;
+
+  // offsets beat, formed as the descriptor leaves the queue
+  wire [TAG_W-1:0] queue_tag;
+  wire [`ERF_OFFSETS_W-1:0] queue_center;
+  wire [STEP_W-1:0] queue_step;
+  wire queue_slot0_only;
+  reg [`ERF_OFFSETS_W-1:0] offsets;
   reg [STEP_W-1:0] offset_sum;
-  reg [63:0] address_beat;
   reg [63:0] offsets_beat;
 
   // descriptor queue and output beats
@@ -412,9 +421,8 @@ module erf_read_issue (
 
   always @(posedge clk) begin
     if (arb_valid) begin
-      sel_ctx_reg   <= arb_index;
-      sel_tag_reg   <= free_tag_reg;
-      sel_index_reg <= pend_next_reg[arb_index];
+      sel_ctx_reg <= arb_index;
+      sel_tag_reg <= free_tag_reg;
     end
   end
 
@@ -472,7 +480,7 @@ module erf_read_issue (
       tag_buf_reg[sel_tag_reg] <= pend_buf_reg[sel_ctx_reg];
       tag_kind_reg[sel_tag_reg] <= pend_kind_reg[sel_ctx_reg];
       tag_fold_reg[sel_tag_reg] <= pend_fold_reg[sel_ctx_reg];
-      tag_index_reg[sel_tag_reg] <= sel_index_reg;
+      tag_index_reg[sel_tag_reg] <= sel_index;
       tag_own_page_reg[sel_tag_reg] <= pend_own_page_reg[sel_ctx_reg];
       tag_chan_reg[sel_tag_reg] <= sel_chan;
     end
@@ -530,22 +538,6 @@ module erf_read_issue (
     end
   end
 
-  // offset step of the selected read
-  // Soft read i moves every slot by delta times 0, +1, -1, +2, -2, +3, -3, with a signed delta. Sweep read i moves
-  // slot 0 by the unsigned sweep step times i - 8.
-  always @* begin
-    soft_amount = {{(STEP_W - 8) {sel_delta[7]}}, sel_delta} * {{(STEP_W - 3) {1'b0}}, ({1'b0, sel_index_reg[2:1]} + {2'b0, sel_index_reg[0]})};
-    if (!sel_index_reg[0] && (sel_index_reg[2:0] != 3'd0)) begin
-      soft_amount = -soft_amount;
-    end
-    sweep_amount = {{(STEP_W - 8) {1'b0}}, sel_delta} * {{(STEP_W - 4) {~sel_index_reg[3]}}, ~sel_index_reg[3], sel_index_reg[2:0]};
-    case (sel_series)
-      SERIES_SOFT: sel_step = soft_amount;
-      SERIES_SWEEP: sel_step = sweep_amount;
-      default: sel_step = {STEP_W{1'b0}};
-    endcase
-  end
-
   always @(posedge clk) begin
     if (rst) begin
       build_valid_reg <= 1'b0;
@@ -566,9 +558,28 @@ module erf_read_issue (
       build_block_reg <= pend_block_reg[sel_ctx_reg];
       build_wl_reg <= pend_wl_reg[sel_ctx_reg];
       build_center_reg <= pend_offsets_reg[sel_ctx_reg];
-      build_step_reg <= sel_step;
-      build_slot0_only_reg <= (sel_series == SERIES_SWEEP);
+      build_delta_reg <= pend_delta_reg[sel_ctx_reg];
+      build_series_reg <= pend_series_reg[sel_ctx_reg];
+      build_index_reg <= sel_index[3:0];
     end
+  end
+
+  // offset step of the read
+  // Soft read i moves every slot by delta times 0, +1, -1, +2, -2, +3, -3, with a signed delta. Sweep read i moves
+  // slot 0 by the unsigned sweep step times i - 8.
+  always @* begin
+    soft_amount = {{(STEP_W - 8) {build_delta_reg[7]}}, build_delta_reg}
+        * {{(STEP_W - 3) {1'b0}}, ({1'b0, build_index_reg[2:1]} + {2'b0, build_index_reg[0]})};
+    if (!build_index_reg[0] && (build_index_reg[2:0] != 3'd0)) begin
+      soft_amount = -soft_amount;
+    end
+    sweep_amount = {{(STEP_W - 8) {1'b0}}, build_delta_reg}
+        * {{(STEP_W - 4) {~build_index_reg[3]}}, ~build_index_reg[3], build_index_reg[2:0]};
+    case (build_series_reg)
+      SERIES_SOFT: sel_step = soft_amount;
+      SERIES_SWEEP: sel_step = sweep_amount;
+      default: sel_step = {STEP_W{1'b0}};
+    endcase
   end
 
   // budget cut event
@@ -587,28 +598,9 @@ module erf_read_issue (
     end
   end
 
-  // offsets, saturated to the signed 8-bit range
+  // address beat
   always @* begin
-    for (s = 0; s < `ERF_OFFSETS; s = s + 1) begin
-      offset_sum = {
-        {(STEP_W - OFFSET_W) {build_center_reg[s*OFFSET_W+OFFSET_W-1]}}, build_center_reg[s*OFFSET_W+:OFFSET_W]
-      };
-      if (!build_slot0_only_reg || (s == 0)) begin
-        offset_sum = offset_sum + build_step_reg;
-      end
-      if ($signed(offset_sum) > $signed({{(STEP_W - OFFSET_W - 1) {1'b0}}, OFFSET_MAX})) begin
-        build_offsets[s*OFFSET_W+:OFFSET_W] = OFFSET_MAX[OFFSET_W-1:0];
-      end else if ($signed(offset_sum) < $signed({{(STEP_W - OFFSET_W - 1) {1'b1}}, OFFSET_MIN})) begin
-        build_offsets[s*OFFSET_W+:OFFSET_W] = OFFSET_MIN[OFFSET_W-1:0];
-      end else begin
-        build_offsets[s*OFFSET_W+:OFFSET_W] = offset_sum[OFFSET_W-1:0];
-      end
-    end
-  end
-
-  // descriptor beats
-  always @* begin
-    address_beat = 64'd0;
+    address_beat = {ADDR_W{1'b0}};
     address_beat[`ERF_RD_TAG] = build_tag_reg;
     address_beat[`ERF_RD_KIND] = build_kind_reg;
     address_beat[`ERF_RD_LEVEL] = (build_kind_reg == `ERF_KIND_LEVEL) ? build_level_reg : 3'd0;
@@ -619,10 +611,6 @@ module erf_read_issue (
     address_beat[`ERF_RD_BLOCK] = build_block_reg;
     address_beat[`ERF_RD_WL] = build_wl_reg;
     address_beat[`ERF_RD_BEAT_KIND] = `ERF_RD_BEAT_ADDR;
-    offsets_beat = 64'd0;
-    offsets_beat[`ERF_RD_OFFS_TAG] = build_tag_reg;
-    offsets_beat[`ERF_RD_OFFSETS] = build_offsets;
-    offsets_beat[`ERF_RD_BEAT_KIND] = `ERF_RD_BEAT_OFFS;
   end
 
   erf_fifo #(
@@ -633,7 +621,7 @@ module erf_read_issue (
       .rst    (rst),
       .s_valid(build_valid_reg),
       .s_ready(queue_ready),
-      .s_data ({offsets_beat, address_beat}),
+      .s_data ({build_slot0_only, sel_step, build_center_reg, build_tag_reg, address_beat}),
       .m_valid(queue_valid),
       .m_ready(out_free),
       .m_data (queue_data),
@@ -641,6 +629,33 @@ module erf_read_issue (
   );
 
   assign queue_pop = queue_valid && out_free;
+  assign {queue_slot0_only, queue_step, queue_center, queue_tag} = queue_data[DESC_W-1:ADDR_W];
+
+  // offsets, saturated to the signed 8-bit range
+  // The center and the step travel through the queue apart and are added on the way out, because the step and this
+  // add do not both fit the cycle before the queue.
+  always @* begin
+    for (s = 0; s < `ERF_OFFSETS; s = s + 1) begin
+      offset_sum = {{(STEP_W - OFFSET_W) {queue_center[s*OFFSET_W+OFFSET_W-1]}}, queue_center[s*OFFSET_W+:OFFSET_W]};
+      if (!queue_slot0_only || (s == 0)) begin
+        offset_sum = offset_sum + queue_step;
+      end
+      if ($signed(offset_sum) > $signed({{(STEP_W - OFFSET_W - 1) {1'b0}}, OFFSET_MAX})) begin
+        offsets[s*OFFSET_W+:OFFSET_W] = OFFSET_MAX[OFFSET_W-1:0];
+      end else if ($signed(offset_sum) < $signed({{(STEP_W - OFFSET_W - 1) {1'b1}}, OFFSET_MIN})) begin
+        offsets[s*OFFSET_W+:OFFSET_W] = OFFSET_MIN[OFFSET_W-1:0];
+      end else begin
+        offsets[s*OFFSET_W+:OFFSET_W] = offset_sum[OFFSET_W-1:0];
+      end
+    end
+  end
+
+  always @* begin
+    offsets_beat = 64'd0;
+    offsets_beat[`ERF_RD_OFFS_TAG] = queue_tag;
+    offsets_beat[`ERF_RD_OFFSETS] = offsets;
+    offsets_beat[`ERF_RD_BEAT_KIND] = `ERF_RD_BEAT_OFFS;
+  end
 
   // output beats
   always @(posedge clk) begin
@@ -658,8 +673,8 @@ module erf_read_issue (
 
   always @(posedge clk) begin
     if (queue_pop) begin
-      out_data_reg <= queue_data[63:0];
-      out_hold_reg <= queue_data[127:64];
+      out_data_reg <= queue_data[ADDR_W-1:0];
+      out_hold_reg <= offsets_beat;
     end else if (out_valid_reg && m_rd_tready && !out_second_reg) begin
       out_data_reg <= out_hold_reg;
     end
