@@ -253,6 +253,7 @@ module erf_read_issue (
   reg [CTX_W-1:0] sel_ctx_reg;
   reg [TAG_W-1:0] sel_tag_reg;
   wire sel_issue = sel_valid_reg && !sel_cut_reg;
+  wire [1:0] sel_series = pend_series_reg[sel_ctx_reg];
   wire [CHAN_W-1:0] sel_chan = pend_chan_reg[sel_ctx_reg];
   // The grant advanced the group's index, and no new group reaches a context in its grant cycle, so the read's
   // index is one below the stored one. This keeps the index read off the arbitration path.
