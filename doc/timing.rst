@@ -17,8 +17,8 @@ Results
 
 Measured by ``make synth`` with the RTL of all units as it stood when the long paths below were fixed. The flow
 sequencer and calibration were still changing at that point, so their rows will move. The rows of the read issuer and
-the statistics unit come from a later run, made after their own paths were fixed, and the totals do not include that
-run.
+the statistics unit come from a later run, made after their own paths were fixed, and the row of the flow sequencer
+from a run made after its event selection was fixed. The totals include neither.
 
 .. list-table::
    :header-rows: 1
@@ -60,11 +60,11 @@ run.
      - code-table request to the pass-2 table read
    * - ``u_flow``
      - ``erf_flow_seq``
-     - 102,433
-     - 18,300
-     - 20
-     - -162
-     - event queue pointer to the context lock in ``erf_flow_select``
+     - 112,843
+     - 20,001
+     - 22
+     - -125
+     - job deadline field to a context deadline in ``erf_flow_watch``
    * - ``u_intake``
      - ``erf_intake``
      - 2,581
@@ -180,10 +180,37 @@ the unit.
      - This path came up once the decoder counters were fixed. The other counters add less than 2\ :sup:`16` a
        cycle, so the high half takes the carry of the low half by choosing between itself and itself plus one, which
        are both ready before the carry.
+   * - ``u_flow`` event queue pointers to the context lock
+     - -210
+     - 371
+     - Every event queue keeps its head in a register beside its FIFO, so the head context and generation come from
+       flops. The lock is set from a one-hot context that is decoded for each head ahead of the grant.
+   * - ``u_flow`` engine stage 3 to the selected event's generation
+     - -119
+     - 607
+     - The generation of a kill or completion event is taken over the arbiter's one-hot grant rather than through
+       its index, and the queue heads now come from registers.
+   * - ``u_flow`` soft assembler buffer register to the grant queue
+     - -69
+     - 97
+     - The request order and the grant queue of the allocator have head registers too, so the grant decision starts
+       from the flops of the order head and the new grant only has to reach a four-entry FIFO or its head.
+   * - ``u_flow`` grant queue pointer to its count
+     - -34
+     - 271
+     - The grant queue pointer now drives only the head register. The event selection reads the grant from that
+       register, and its pop reaches the count through one short step.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
 already did. It completes as a bad job straight away, so the deadline never came into play.
+
+An event that finds its queue empty and the head register free is written to the head register directly, so it
+reaches the selection in the same cycle as before. The FIFO of the decode queue and that of the grant queue hold one
+entry less than the queue, so ``dd_ready`` and the allocator's grant limit fall at the same count as before. The
+after figures of the four flow paths come from the synthesis of ``erf_flow_seq`` alone at ``CONTEXTS`` = 32 (``make
+synth-unit``), where its inputs arrive at 30 percent of the clock, because the full run reports only the three worst
+endpoints of each unit.
 
 The copied registers carry a ``keep`` attribute. Without it synthesis merges the equal copies back into one register,
 and the decoder's address path fails again.
@@ -201,22 +228,15 @@ them to their owners. The best slack is the best seen over the runs made for the
      - slack (ps)
      - best slack (ps)
      - file
-   * - event queue pointers to the context lock (32 endpoints)
-     - -162
-     - -100
-     - ``rtl/flow/erf_flow_select.v``
-   * - step engine stage 3 to the selected event's generation
-     - -119
-     - -119
-     - ``rtl/flow/erf_flow_select.v``
-   * - soft assembler buffer register to the grant queue
-     - -69
-     - -69
-     - ``rtl/flow/erf_flow_alloc.v``
-   * - grant queue pointer to its count
-     - -34
-     - -34
-     - ``rtl/flow/erf_flow_alloc.v``
+   * - job deadline field to a context deadline (``u_flow``)
+     - -125
+     - 252
+     - ``rtl/flow/erf_flow_intake.v``
+   * - free tag register of the read issuer (``u_issue``)
+     - -88
+     - -88
+     - ``rtl/io/erf_read_issue.v``
 
-Each is a chain of some 30 gates of selection logic between two registers, with no wide adder or large fanout on
-it. Registering the selection one stage earlier, as was done for the deadline, should close each of them.
+The deadline sum is still split into two halves in the RTL, but in the latest full run synthesis built it as one
+ripple chain again, and the layout estimate of that run was met with 16 ps to spare. The free tag path first showed up
+in that run.

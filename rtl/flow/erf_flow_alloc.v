@@ -74,8 +74,8 @@ module erf_flow_alloc (
   // queue room and counts are watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire order_ready;
-  wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
-  wire [$clog2(NB+1)-1:0] slot_count;
+  wire [$clog2(ORDER_DEPTH)-1:0] order_count;
+  wire [$clog2(NB)-1:0] slot_count;
   wire [CONTEXTS-1:0] keep_grant;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -153,37 +153,97 @@ module erf_flow_alloc (
   );
 
   wire [CTX_W-1:0] slot_ctx = grant_fire ? head_ctx : keep_ctx;
+  wire [G-1:0] slot_gen = grant_fire ? gen_reg[head_ctx] : gen_reg[keep_ctx];
   wire slot_two = grant_fire && head_two;
+
+  // request order
+  // The head of the order sits in a register beside a FIFO of one entry less, so the head context comes from a flop. A
+  // request that finds the FIFO empty and the head free goes straight to the head register, which keeps the latency of
+  // the plain FIFO.
+  wire order_fifo_valid;
+  wire [CTX_W-1:0] order_fifo_ctx;
+  reg order_head_valid_reg;
+  reg [CTX_W-1:0] order_head_reg;
+  wire order_head_free = !order_head_valid_reg || order_pop;
+  wire order_bypass = order_push && order_ready && !order_fifo_valid && order_head_free;
 
   erf_fifo #(
       .WIDTH(CTX_W),
-      .DEPTH(ORDER_DEPTH)
+      .DEPTH(ORDER_DEPTH - 1)
   ) u_order (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(order_push),
+      .s_valid(order_push && !order_bypass),
       .s_ready(order_ready),
       .s_data (req_ctx),
-      .m_valid(order_valid),
-      .m_ready(order_pop),
-      .m_data (head_ctx),
+      .m_valid(order_fifo_valid),
+      .m_ready(order_head_free),
+      .m_data (order_fifo_ctx),
       .count  (order_count)
   );
 
+  always @(posedge clk) begin
+    if (rst) begin
+      order_head_valid_reg <= 1'b0;
+    end else if (order_head_free) begin
+      order_head_valid_reg <= order_fifo_valid || order_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (order_head_free) begin
+      order_head_reg <= order_fifo_valid ? order_fifo_ctx : req_ctx;
+    end
+  end
+
+  assign order_valid = order_head_valid_reg && !rst;
+  assign head_ctx = order_head_reg;
+
+  // grants to the engine
+  // The grant queue has a head register in the same way, and its FIFO one entry less than the buffers, so
+  // slot_ready falls at the same count as before.
+  wire grant_fifo_ready;
+  wire grant_fifo_valid;
+  wire [GRANT_W-1:0] grant_fifo_data;
+  wire [GRANT_W-1:0] grant_in_data = {slot_ctx, slot_gen, slot_two, first_buf, second_buf};
+  wire grant_push = grant_fire || keep_fire;
+  reg grant_head_valid_reg;
+  reg [GRANT_W-1:0] grant_head_reg;
+  wire grant_head_free = !grant_head_valid_reg || grant_ready;
+  wire grant_bypass = grant_push && grant_fifo_ready && !grant_fifo_valid && grant_head_free;
+
   erf_fifo #(
       .WIDTH(GRANT_W),
-      .DEPTH(NB)
+      .DEPTH(NB - 1)
   ) u_grants (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(grant_fire || keep_fire),
-      .s_ready(slot_ready),
-      .s_data ({slot_ctx, gen_reg[slot_ctx], slot_two, first_buf, second_buf}),
-      .m_valid(grant_valid),
-      .m_ready(grant_ready),
-      .m_data ({grant_ctx, grant_gen, grant_two, grant_buf0, grant_buf1}),
+      .s_valid(grant_push && !grant_bypass),
+      .s_ready(grant_fifo_ready),
+      .s_data (grant_in_data),
+      .m_valid(grant_fifo_valid),
+      .m_ready(grant_head_free),
+      .m_data (grant_fifo_data),
       .count  (slot_count)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      grant_head_valid_reg <= 1'b0;
+    end else if (grant_head_free) begin
+      grant_head_valid_reg <= grant_fifo_valid || grant_bypass;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_head_free) begin
+      grant_head_reg <= grant_fifo_valid ? grant_fifo_data : grant_in_data;
+    end
+  end
+
+  assign slot_ready = grant_fifo_ready;
+  assign grant_valid = grant_head_valid_reg && !rst;
+  assign {grant_ctx, grant_gen, grant_two, grant_buf0, grant_buf1} = grant_head_reg;
 
   // per-context requests
   always @(posedge clk) begin

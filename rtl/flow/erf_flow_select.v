@@ -239,203 +239,215 @@ module erf_flow_select (
   reg [CONTEXTS-1:0] lock_reg;
 
   // event queues
-  // queue room and counts are watched by the bound checker only
+  // Each queue keeps its head in a register beside the FIFO, so the head context and generation come from flops and the
+  // lock and generation checks start early in the cycle. An event that finds the FIFO empty and the head free goes
+  // straight to the head register, which keeps the latency of the plain FIFO.
+  localparam QUEUES = 9;
+  localparam Q_RD = 0;
+  localparam Q_CUT = 1;
+  localparam Q_DD = 2;
+  localparam Q_BIAS = 3;
+  localparam Q_WR = 4;
+  localparam Q_STEP = 5;
+  localparam Q_FIT = 6;
+  localparam Q_LLR = 7;
+  localparam Q_RAID = 8;
+  localparam QUEUE_BITS = RD_W + CG + DD_W + BIAS_W + WR_W + STEP_W + FIT_W + CG + RAID_W;
+
+  function integer queue_width;
+    input integer index;
+    begin
+      case (index)
+        Q_RD: queue_width = RD_W;
+        Q_DD: queue_width = DD_W;
+        Q_BIAS: queue_width = BIAS_W;
+        Q_WR: queue_width = WR_W;
+        Q_STEP: queue_width = STEP_W;
+        Q_FIT: queue_width = FIT_W;
+        Q_RAID: queue_width = RAID_W;
+        default: queue_width = CG;
+      endcase
+    end
+  endfunction
+
+  // The decode queue holds one entry less in its FIFO than DD_DEPTH, so dd_ready falls at the same count as before.
+  function integer queue_depth;
+    input integer index;
+    begin
+      case (index)
+        Q_RD: queue_depth = RD_DEPTH;
+        Q_DD: queue_depth = DD_DEPTH - 1;
+        Q_WR: queue_depth = WR_DONE_DEPTH;
+        default: queue_depth = CONTEXTS;
+      endcase
+    end
+  endfunction
+
+  function integer queue_offset;
+    input integer index;
+    integer i;
+    begin
+      queue_offset = 0;
+      for (i = 0; i < index; i = i + 1) begin
+        queue_offset = queue_offset + queue_width(i);
+      end
+    end
+  endfunction
+
+  wire [QUEUES-1:0] queue_in_valid = {
+    raid_ev_valid,
+    llr_rsp_valid,
+    fit_rsp_valid,
+    step_push,
+    wr_done_valid,
+    bias_rsp_valid,
+    dd_valid,
+    budget_cut_valid,
+    rd_done_valid
+  };
+  wire [QUEUE_BITS-1:0] queue_in_data = {
+    raid_ev_ctx,
+    raid_ev_gen,
+    raid_ev_data,
+    llr_rsp_ctx,
+    llr_rsp_gen,
+    fit_rsp_ctx,
+    fit_rsp_gen,
+    fit_rsp_offset,
+    fit_rsp_edge,
+    step_ctx,
+    step_gen,
+    step_prog,
+    step_index,
+    wr_done_ctx,
+    wr_done_gen,
+    wr_done_ok,
+    bias_rsp_ctx,
+    bias_rsp_gen,
+    bias_rsp_offsets,
+    dd_ctx,
+    dd_gen,
+    dd_converged,
+    dd_crc_ok,
+    dd_early,
+    dd_iters,
+    dd_weight,
+    dd_cnt01,
+    dd_cnt10,
+    dd_slot,
+    dd_folded,
+    budget_cut_ctx,
+    budget_cut_gen,
+    rd_done_ctx,
+    rd_done_gen,
+    rd_done_status,
+    rd_done_slot
+  };
+  wire [QUEUES-1:0] queue_room;
+  wire [QUEUES-1:0] queue_valid;
+  wire [QUEUES-1:0] queue_pop;
+  wire [QUEUE_BITS-1:0] queue_head;
+
+  generate
+    genvar q;
+    for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
+      localparam WIDTH = queue_width(q);
+      localparam OFFSET = queue_offset(q);
+      localparam DEPTH = queue_depth(q);
+
+      wire fifo_ready;
+      wire fifo_valid;
+      wire [WIDTH-1:0] fifo_data;
+      wire [WIDTH-1:0] in_data = queue_in_data[OFFSET+:WIDTH];
+      reg head_valid_reg;
+      reg [WIDTH-1:0] head_reg;
+      // the count is watched by the bound checker only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [$clog2(DEPTH+1)-1:0] fifo_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wire head_free = !head_valid_reg || queue_pop[q];
+      wire bypass = queue_in_valid[q] && fifo_ready && !fifo_valid && head_free;
+
+      erf_fifo #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_fifo (
+          .clk    (clk),
+          .rst    (rst),
+          .s_valid(queue_in_valid[q] && !bypass),
+          .s_ready(fifo_ready),
+          .s_data (in_data),
+          .m_valid(fifo_valid),
+          .m_ready(head_free),
+          .m_data (fifo_data),
+          .count  (fifo_count)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          head_valid_reg <= 1'b0;
+        end else if (head_free) begin
+          head_valid_reg <= fifo_valid || bypass;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (head_free) begin
+          head_reg <= fifo_valid ? fifo_data : in_data;
+        end
+      end
+
+      assign queue_room[q] = fifo_ready;
+      assign queue_valid[q] = head_valid_reg && !rst;
+      assign queue_head[OFFSET+:WIDTH] = head_reg;
+    end
+  endgenerate
+
+  // queue room is watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   wire rd_room;
   wire cut_room;
   wire bias_room;
   wire wd_room;
   wire st_room;
-  wire fit_room;
-  wire llr_room;
-  wire raid_room;
-  wire [$clog2(RD_DEPTH+1)-1:0] rd_count;
-  wire [$clog2(CONTEXTS+1)-1:0] cut_count;
-  wire [$clog2(DD_DEPTH+1)-1:0] dq_count;
-  wire [$clog2(CONTEXTS+1)-1:0] bias_count;
-  wire [$clog2(WR_DONE_DEPTH+1)-1:0] wd_count;
-  wire [$clog2(CONTEXTS+1)-1:0] st_count;
-  wire [$clog2(CONTEXTS+1)-1:0] fit_count;
-  wire [$clog2(CONTEXTS+1)-1:0] llr_count;
-  wire [$clog2(CONTEXTS+1)-1:0] raid_count;
-
-  wire [CONTEXTS-1:0] kill_grant;
-  wire [CONTEXTS-1:0] cpl_grant;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire rd_valid;
+  assign rd_room   = queue_room[Q_RD];
+  assign cut_room  = queue_room[Q_CUT];
+  assign bias_room = queue_room[Q_BIAS];
+  assign wd_room   = queue_room[Q_WR];
+  assign st_room   = queue_room[Q_STEP];
+  assign dd_ready  = queue_room[Q_DD];
+
+  wire rd_valid = queue_valid[Q_RD];
+  wire cut_valid = queue_valid[Q_CUT];
+  wire dq_valid = queue_valid[Q_DD];
+  wire bias_valid = queue_valid[Q_BIAS];
+  wire wd_valid = queue_valid[Q_WR];
+  wire st_valid = queue_valid[Q_STEP];
+  wire fit_valid = queue_valid[Q_FIT];
+  wire llr_valid = queue_valid[Q_LLR];
+  wire raid_valid = queue_valid[Q_RAID];
+  wire [RD_W-1:0] rd_head = queue_head[queue_offset(Q_RD)+:RD_W];
+  wire [CG-1:0] cut_head = queue_head[queue_offset(Q_CUT)+:CG];
+  wire [DD_W-1:0] dq_head = queue_head[queue_offset(Q_DD)+:DD_W];
+  wire [BIAS_W-1:0] bias_head = queue_head[queue_offset(Q_BIAS)+:BIAS_W];
+  wire [WR_W-1:0] wd_head = queue_head[queue_offset(Q_WR)+:WR_W];
+  wire [STEP_W-1:0] st_head = queue_head[queue_offset(Q_STEP)+:STEP_W];
+  wire [FIT_W-1:0] fit_head = queue_head[queue_offset(Q_FIT)+:FIT_W];
+  wire [CG-1:0] llr_head = queue_head[queue_offset(Q_LLR)+:CG];
+  wire [RAID_W-1:0] raid_head = queue_head[queue_offset(Q_RAID)+:RAID_W];
   wire rd_pop;
-  wire [RD_W-1:0] rd_head;
-  wire cut_valid;
   wire cut_pop;
-  wire [CG-1:0] cut_head;
-  wire dq_valid;
   wire dq_pop;
-  wire [DD_W-1:0] dq_head;
-  wire bias_valid;
   wire bias_pop;
-  wire [BIAS_W-1:0] bias_head;
-  wire wd_valid;
   wire wd_pop;
-  wire [WR_W-1:0] wd_head;
-  wire st_valid;
   wire st_pop;
-  wire [STEP_W-1:0] st_head;
-  wire fit_valid;
   wire fit_pop;
-  wire [FIT_W-1:0] fit_head;
-  wire llr_valid;
   wire llr_pop;
-  wire [CG-1:0] llr_head;
-  wire raid_valid;
   wire raid_pop;
-  wire [RAID_W-1:0] raid_head;
-  erf_fifo #(
-      .WIDTH(RD_W),
-      .DEPTH(RD_DEPTH)
-  ) u_rd_done (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(rd_done_valid),
-      .s_ready(rd_room),
-      .s_data ({rd_done_ctx, rd_done_gen, rd_done_status, rd_done_slot}),
-      .m_valid(rd_valid),
-      .m_ready(rd_pop),
-      .m_data (rd_head),
-      .count  (rd_count)
-  );
 
-  erf_fifo #(
-      .WIDTH(CG),
-      .DEPTH(CONTEXTS)
-  ) u_budget_cut (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(budget_cut_valid),
-      .s_ready(cut_room),
-      .s_data ({budget_cut_ctx, budget_cut_gen}),
-      .m_valid(cut_valid),
-      .m_ready(cut_pop),
-      .m_data (cut_head),
-      .count  (cut_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(DD_W),
-      .DEPTH(DD_DEPTH)
-  ) u_decode_done (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(dd_valid),
-      .s_ready(dd_ready),
-      .s_data({
-        dd_ctx,
-        dd_gen,
-        dd_converged,
-        dd_crc_ok,
-        dd_early,
-        dd_iters,
-        dd_weight,
-        dd_cnt01,
-        dd_cnt10,
-        dd_slot,
-        dd_folded
-      }),
-      .m_valid(dq_valid),
-      .m_ready(dq_pop),
-      .m_data(dq_head),
-      .count(dq_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(BIAS_W),
-      .DEPTH(CONTEXTS)
-  ) u_bias (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(bias_rsp_valid),
-      .s_ready(bias_room),
-      .s_data ({bias_rsp_ctx, bias_rsp_gen, bias_rsp_offsets}),
-      .m_valid(bias_valid),
-      .m_ready(bias_pop),
-      .m_data (bias_head),
-      .count  (bias_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(WR_W),
-      .DEPTH(WR_DONE_DEPTH)
-  ) u_wr_done (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(wr_done_valid),
-      .s_ready(wd_room),
-      .s_data ({wr_done_ctx, wr_done_gen, wr_done_ok}),
-      .m_valid(wd_valid),
-      .m_ready(wd_pop),
-      .m_data (wd_head),
-      .count  (wd_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(STEP_W),
-      .DEPTH(CONTEXTS)
-  ) u_step (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(step_push),
-      .s_ready(st_room),
-      .s_data ({step_ctx, step_gen, step_prog, step_index}),
-      .m_valid(st_valid),
-      .m_ready(st_pop),
-      .m_data (st_head),
-      .count  (st_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(FIT_W),
-      .DEPTH(CONTEXTS)
-  ) u_fit (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(fit_rsp_valid),
-      .s_ready(fit_room),
-      .s_data ({fit_rsp_ctx, fit_rsp_gen, fit_rsp_offset, fit_rsp_edge}),
-      .m_valid(fit_valid),
-      .m_ready(fit_pop),
-      .m_data (fit_head),
-      .count  (fit_count)
-  );
-
-  erf_fifo #(
-      .WIDTH(CG),
-      .DEPTH(CONTEXTS)
-  ) u_llr (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(llr_rsp_valid),
-      .s_ready(llr_room),
-      .s_data ({llr_rsp_ctx, llr_rsp_gen}),
-      .m_valid(llr_valid),
-      .m_ready(llr_pop),
-      .m_data (llr_head),
-      .count  (llr_count)
-  );
-
-  // A context has at most one RAID request outstanding, so one entry per context is enough.
-  erf_fifo #(
-      .WIDTH(RAID_W),
-      .DEPTH(CONTEXTS)
-  ) u_raid (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(raid_ev_valid),
-      .s_ready(raid_room),
-      .s_data ({raid_ev_ctx, raid_ev_gen, raid_ev_data}),
-      .m_valid(raid_valid),
-      .m_ready(raid_pop),
-      .m_data (raid_head),
-      .count  (raid_count)
-  );
+  assign queue_pop = {raid_pop, llr_pop, fit_pop, st_pop, wd_pop, bias_pop, dq_pop, cut_pop, rd_pop};
 
   // generations by context
   wire [G-1:0] gen_of[0:CONTEXTS-1];
@@ -475,7 +487,17 @@ module erf_flow_select (
   assign head_ctx[SRC_RAID] = raid_head[RAID_W-1-:CTX_W];
   assign head_gen[SRC_RAID] = raid_head[RAID_W-CTX_W-1-:G];
   assign head_valid = {
-    raid_valid, llr_valid, fit_valid, st_valid, wd_valid, bias_valid, dq_valid, cut_valid, rd_valid, grant_valid, job_valid
+    raid_valid,
+    llr_valid,
+    fit_valid,
+    st_valid,
+    wd_valid,
+    bias_valid,
+    dq_valid,
+    cut_valid,
+    rd_valid,
+    grant_valid,
+    job_valid
   };
 
   // decode result fields
@@ -505,6 +527,8 @@ module erf_flow_select (
   // arbiters
   wire [CONTEXTS-1:0] kill_req = kill_pending & ctx_started & ~ctx_ended & ~committed & ~lock_reg;
   wire [CONTEXTS-1:0] cpl_req = cpl_pending & ~lock_reg & {CONTEXTS{cpl_room}};
+  wire [CONTEXTS-1:0] kill_grant;
+  wire [CONTEXTS-1:0] cpl_grant;
   wire [CTX_W-1:0] kill_ctx;
   wire kill_any;
   wire [CTX_W-1:0] cpl_ctx;
@@ -591,16 +615,45 @@ module erf_flow_select (
     end
   end
 
+  // context and generation of the kill and completion grants, also AND-OR over their one-hot grants
+  reg [G-1:0] kill_gen;
+  reg [G-1:0] cpl_gen;
+  reg [CONTEXTS-1:0] src_onehot;
+  integer c;
+
+  always @* begin
+    kill_gen = {G{1'b0}};
+    cpl_gen  = {G{1'b0}};
+    for (c = 0; c < CONTEXTS; c = c + 1) begin
+      kill_gen = kill_gen | ({G{kill_grant[c]}} & gen_of[c]);
+      cpl_gen  = cpl_gen | ({G{cpl_grant[c]}} & gen_of[c]);
+    end
+  end
+
+  // one-hot context of the granted source, decoded per head ahead of the grant
+  always @* begin
+    src_onehot = {CONTEXTS{1'b0}};
+    for (s = 0; s < SOURCES; s = s + 1) begin
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        if (src_grant[s] && (head_ctx[s] == c[CTX_W-1:0])) begin
+          src_onehot[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  wire [CONTEXTS-1:0] pick_onehot = take_kill ? kill_grant : (take_cpl ? cpl_grant : src_onehot);
+
   always @* begin
     pick_ghost = 1'b0;
     if (take_kill) begin
       pick_type = `ERF_EV_KILL;
       pick_ctx  = kill_ctx;
-      pick_gen  = gen_of[kill_ctx];
+      pick_gen  = kill_gen;
     end else if (take_cpl) begin
       pick_type = `ERF_EV_CPL;
       pick_ctx  = cpl_ctx;
-      pick_gen  = gen_of[cpl_ctx];
+      pick_gen  = cpl_gen;
     end else begin
       pick_ctx   = src_ctx;
       pick_gen   = src_gen;
@@ -634,7 +687,7 @@ module erf_flow_select (
     ev_ctx <= pick_ctx;
     ev_gen <= pick_gen;
     ev_ghost <= pick_ghost;
-    ev_kill_abort <= kill_abort[kill_ctx];
+    ev_kill_abort <= |(kill_abort & kill_grant);
     if (taken[SRC_JOB]) begin
       ev_job <= job_data;
     end
@@ -645,7 +698,7 @@ module erf_flow_select (
     end
     if (taken[SRC_RD]) begin
       ev_rd_status <= rd_head[`ERF_RDONE_W:1];
-      ev_rd_slot <= rd_head[0];
+      ev_rd_slot   <= rd_head[0];
     end
     if (taken[SRC_DD]) begin
       {ev_dd_converged, ev_dd_crc_ok, ev_dd_early, ev_dd_iters, ev_dd_weight, ev_dd_cnt01, ev_dd_cnt10,
@@ -675,11 +728,12 @@ module erf_flow_select (
     if (rst) begin
       lock_reg <= {CONTEXTS{1'b0}};
     end else begin
-      if (unlock_valid) begin
-        lock_reg[unlock_ctx] <= 1'b0;
-      end
-      if (pick_valid && !pick_ghost) begin
-        lock_reg[pick_ctx] <= 1'b1;
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        if (pick_valid && !pick_ghost && pick_onehot[c]) begin
+          lock_reg[c] <= 1'b1;
+        end else if (unlock_valid && (unlock_ctx == c[CTX_W-1:0])) begin
+          lock_reg[c] <= 1'b0;
+        end
       end
     end
   end
