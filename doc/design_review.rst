@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5. Each
 row gives the failing case, its severity, the fix now in the design or the reason for none, the test or run that covers it,
-and where it stands. A test named here as planned is not written yet, and the row says so. The tests run in ``make test``.
+and where it stands. The tests run in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -79,7 +79,8 @@ and where it stands. A test named here as planned is not written yet, and the ro
      - high
      - A layer order tuned for one layer still stalled about 8 cycles per transition, 7,250 cycles for ten iterations.
      - A separate pass-2 write order, 36 circulants per layer, no column in two adjacent layers, and the scoreboard.
-     - decoder unit tests ``ldpc_dec_c256`` and the others print cycles per iteration and stalls; the top-level measurement of ten iterations is in the known issues
+     - decoder unit tests ``ldpc_dec_c256`` and the others print cycles per iteration and stalls;
+       ``top_dr10_ten_iterations`` measures ten iterations at the ports (5,965 cycles against 6,400, no stall)
      - 576 cycles per iteration, no stall
    * - DR-11
      - medium

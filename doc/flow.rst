@@ -189,9 +189,8 @@ The engine is four stages after the selection register:
 Because the lock is held from selection to stage 4, two events of one context are never in flight, and the record read
 in stage 1 always sees the previous write. Events of different contexts enter every cycle. The widest combinational
 steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
-(also stage 2). Synthesis of the unit at ``CONTEXTS`` = 32 on the ASAP7 slow corner, timed with ideal clocks and wires
-estimated by fan-out, leaves the event selection about 40 ps short of 2.22 ns (a queue head's generation compare, the
-source arbiter and the pop) and every engine stage with at least 0.3 ns of slack.
+(also stage 2). Each event queue holds its head in a register beside its FIFO, so the lock is set from a registered
+context and the selection no longer runs through a FIFO read. The timing figures of the unit are in the timing document.
 
 A hard retry job passes through the engine as follows (the numbers are the events of one context):
 
