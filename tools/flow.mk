@@ -7,6 +7,7 @@ PYTHON ?= python3
 POPPY ?= poppy
 GATESYN ?= gatesyn
 VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG ?= slang
 
 TOP := erf_top
@@ -140,6 +141,8 @@ sim-$(1)-$(2):
 endef
 
 $(foreach t,$(ALL_TESTS),$(foreach s,$($(t)_SEEDS),$(eval $(call sim_rule,$(t),$(s)))))
+# runs that only make targets starts
+$(foreach t,$(TARGET_TESTS),$(foreach s,$($(t)_SEEDS),$(eval $(call sim_rule,$(t),$(s)))))
 
 # $(1) test
 define test_rule
@@ -209,3 +212,97 @@ synth-full: top-check
 synth-one:
 	@if [ -z "$(UNIT)" ]; then echo "make synth-unit needs UNIT=module, and PARAMS=\"NAME=VALUE ...\" if any"; exit 1; fi
 	$(call run_synth,$(UNIT_DIR),$(UNIT),$(LIST),$(PARAMS))
+
+# ---------------------------------------------------------------------------------------------------------------------
+# coverage: Verilator builds each testbench with line, branch and user coverage, runs every top-level test and the
+# decoder tests on their seeds, and coverage_report.py reads the merged data per unit
+
+COV_DIR := $(BUILD)/coverage
+COV_UNITS := flow io soft cal ldpc bus top common
+COV_LIMIT := 90
+COV_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_TESTS = $(TOP_TESTS) $(filter ldpc_dec%,$(UNIT_TESTS))
+
+# Lint messages are the lint target's business, so here they are printed and do not stop the build. Runs start
+# from zero rather than a random state, because Verilator gives $past the current value in the first cycle, which
+# would fire the checkers' reset assertions on a random start.
+VERILATOR_COV = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
+  -Wno-fatal --x-assign unique --x-initial unique -j 2 --build-jobs 2
+
+# one build per testbench top, parameters, macros and memory build
+cov_key = $($(1)_TOP)$(subst $(space),,$(subst =,,$(addprefix -,$($(1)_PARAMS) $($(1)_DEFINES))))$(if $(filter $(ASAP7_LIST),$($(1)_FILES)),-asap7)
+COV_KEYS = $(sort $(foreach t,$(COVERAGE_TESTS),$(call cov_key,$(t))))
+cov_first = $(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(1),$(call cov_key,$(t))),$(t))))
+
+# $(1) build key, $(2) a test of that build
+define cov_build_rule
+.PHONY: cov-build-$(1)
+cov-build-$(1):
+	@mkdir -p $(COV_DIR)/$(1)
+	@cd $(ROOT) && status=0; $(VERILATOR_COV) --top-module $($(2)_TOP) $(addprefix -G,$($(2)_PARAMS)) \
+	  $(addprefix +define+,$($(2)_DEFINES)) $(addprefix -f ,$($(2)_FILES)) -Mdir $(COV_DIR)/$(1) -o sim \
+	  > $(COV_DIR)/$(1)/build.log 2>&1 || status=$$$$?; \
+	  if [ $$$$status -ne 0 ]; then tail -20 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; fi
+endef
+
+# $(1) test, $(2) seed
+define cov_run_rule
+.PHONY: cov-run-$(1)-$(2)
+cov-run-$(1)-$(2): cov-build-$(call cov_key,$(1))
+	@mkdir -p $(COV_DIR)/runs
+	@rm -f $(COV_DIR)/runs/$(1)-$(2).dat $(COV_DIR)/runs/$(1)-$(2).log $(COV_DIR)/runs/$(1)-$(2).result
+	@cd $(ROOT) && status=0; timeout $(or $($(1)_TIMEOUT),$(SIM_TIMEOUT)) $(COV_DIR)/$(call cov_key,$(1))/sim \
+	  $(addprefix +,$($(1)_PLUSARGS)) +seed=$(2) +SEED=$(2) +verilator+seed+$(2) +verilator+rand+reset+0 \
+	  +verilator+coverage+file+$(COV_DIR)/runs/$(1)-$(2).dat > $(COV_DIR)/runs/$(1)-$(2).log 2>&1 || status=$$$$?; \
+	  tools/judge_test.sh $(1) $(2) $$$$status $(COV_DIR)/runs/$(1)-$(2).log > $(COV_DIR)/runs/$(1)-$(2).result; \
+	  cat $(COV_DIR)/runs/$(1)-$(2).result
+endef
+
+$(foreach k,$(COV_KEYS),$(eval $(call cov_build_rule,$(k),$(call cov_first,$(k)))))
+$(foreach t,$(COVERAGE_TESTS),$(foreach s,$($(t)_SEEDS),$(eval $(call cov_run_rule,$(t),$(s)))))
+$(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval cov-run-$(t)-$(s): top-cases)))
+
+COV_RUNS = $(foreach t,$(COVERAGE_TESTS),$(foreach s,$($(t)_SEEDS),cov-run-$(t)-$(s)))
+COV_RESULTS = $(foreach t,$(COVERAGE_TESTS),$(foreach s,$($(t)_SEEDS),$(COV_DIR)/runs/$(t)-$(s).result))
+
+.PHONY: coverage-report
+coverage-report: $(COV_RUNS)
+	@cd $(ROOT) && data=$$(ls $(COV_RESULTS:.result=.dat) 2>/dev/null); \
+	  if [ -z "$$data" ]; then echo "coverage: no run wrote coverage data"; exit 1; fi; \
+	  $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
+	    && $(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1 \
+	    || { cat $(COV_DIR)/merge.log; echo "coverage: merging FAILED"; exit 1; }; \
+	  status=0; $(PYTHON) tools/coverage_report.py --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
+	    --exclusions $(COV_EXCLUSIONS) --units $(call commas,$(COV_UNITS)) --limit $(COV_LIMIT) \
+	    --results $(COV_RESULTS) > $(COV_DIR)/report.txt 2>&1 || status=$$?; \
+	  cat $(COV_DIR)/report.txt; exit $$status
+
+# ---------------------------------------------------------------------------------------------------------------------
+# formal: SymbiYosys proves each property file in dv/formal, and only a proof of every task passes
+
+SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_PROOFS := fifo rr_arb flow_alloc read_issue
+FORMAL_TIMEOUT ?= 1200
+
+# $(1) proof
+define formal_rule
+.PHONY: formal-$(1)
+formal-$(1):
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(FORMAL_DIR)/$(1)_* $(FORMAL_DIR)/$(1).log
+	@cd $(ROOT) && status=0; TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) --prefix $(FORMAL_DIR)/$(1) \
+	  dv/formal/erf_$(1).sby > $(FORMAL_DIR)/$(1).log 2>&1 || status=$$$$?; \
+	  grep -E '\] DONE \(' $(FORMAL_DIR)/$(1).log | sed 's/^SBY *[0-9:]* *//'; \
+	  if [ $$$$status -eq 0 ] && grep -q '\] DONE (' $(FORMAL_DIR)/$(1).log \
+	    && ! grep '\] DONE (' $(FORMAL_DIR)/$(1).log | grep -qv 'DONE (PASS'; then \
+	    echo "formal: $(1) proved"; \
+	  else \
+	    grep -E 'failed assertion|summary: engine' $(FORMAL_DIR)/$(1).log | sed 's/^SBY *[0-9:]* *//'; \
+	    echo "formal: $(1) FAILED (exit $$$$status$$$$( [ $$$$status -eq 124 ] && echo ', time-out'))"; exit 1; \
+	  fi
+endef
+
+$(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(p))))
+
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
