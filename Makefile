@@ -3,13 +3,14 @@
 .DEFAULT_GOAL := help
 
 include dv/tests.mk
+include dv/targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit pnr
+.PHONY: coverage formal mutants synth synth-unit pnr targets
 
 # Units whose mutants run in CI. A unit joins in the landing where its own tests first pass.
-MUTANT_UNITS :=
+MUTANT_UNITS := bus cal common flow io ldpc soft top
 MUTANT_JOBS ?= 2
 
 help:
@@ -21,6 +22,9 @@ help:
 	@echo "make test-unit    run the unit tests only"
 	@echo "make test-model   run the reference model's self-test"
 	@echo "make test-NAME    run one test on all its seeds"
+	@echo "make coverage     line, branch and cover-point coverage of the tests, per unit"
+	@echo "make formal       prove the properties in dv/formal"
+	@echo "make targets      stressed-set recovery, reads and latency of the adaptive and static programs (not in CI)"
 	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
 	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
@@ -60,7 +64,14 @@ synth: synth-full
 
 synth-unit: synth-one
 
+coverage: coverage-report
+
+targets: target-report
+
+formal: $(FORMAL_TARGETS)
+	@echo "formal: all proofs passed"
+
 # not built yet
-coverage formal pnr:
+pnr:
 	@echo "make $@: this target is not built yet, so nothing was checked"
 	@exit 1

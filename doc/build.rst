@@ -36,6 +36,11 @@ Targets
    * - ``make sim-NAME-SEED``
      - one run, for example ``make sim-ram_sp_asap7-2``, which prints its result line but leaves the verdict to the
        targets above
+   * - ``make coverage``
+     - runs every top-level test and the decoder tests with line, branch and cover-point coverage, and checks each
+       unit against 90% (see below)
+   * - ``make formal``
+     - proves the properties in ``dv/formal`` (see below)
    * - ``make mutants``
      - runs the mutants of the units in ``MUTANT_UNITS`` against their tests (see ``dv/mutants/mutants.rst``)
    * - ``make synth``
@@ -47,7 +52,7 @@ Targets
    * - ``make clean``
      - removes ``build/``
 
-The targets ``coverage``, ``formal`` and ``pnr`` are not built yet. They fail with a message that says so, because a
+The target ``pnr`` is not built yet. It fails with a message that says so, because a
 check that did not run must never look like a pass.
 
 Use ``make -j2 test`` or more jobs to run tests in parallel. Every run writes ``build/test/NAME/seedN.log`` and a one-line
@@ -213,3 +218,59 @@ The run fails if a report is missing, empty or holds a line that the summary doe
 between reports, or if the layout estimate misses the clock. The slack per unit comes from a timing with ideal clocks
 and wires by fan-out, before any repair. High-fanout nets count there unbuffered, so it is a pessimistic guide, and
 the verdict on the clock is the layout estimate.
+
+Coverage
+--------
+
+Coverage is measured in Verilator, because the simulator counts none. Each testbench is built once per parameter set
+with line, branch and user coverage and with assertions on, and every top-level test and every decoder test runs on
+its seeds from a random start state. The runs write ``build/coverage/runs/NAME-SEED.dat``, which are merged into
+``build/coverage/merged.dat``, and the report in ``build/coverage/report.txt`` gives lines and branches of each unit
+under ``rtl/``. A branch arm counts as taken if any instance took it.
+
+A unit without procedural code (``rtl/top`` only connects the others) has nothing to count and is reported as such.
+The target fails if a unit is under 90% of its lines or of its branches, if a run fails, if a cover point of the
+testbench or the checkers is never hit, or if an exclusion matches nothing. Exclusions are listed in
+``dv/coverage_exclusions.txt``, one file and line range per row with its reason. So far they cover only constant
+functions that run while the design elaborates. Every parameter set of the tests is a build of its own, so the target
+takes about half an hour on one job and less with ``make -j2 coverage``.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on each ``.sby`` file in ``dv/formal``. A wrapper there instantiates one module at a
+small size, starts it in reset and states its properties as immediate assertions, because the formal front end reads
+no concurrent ones. The same properties are written as concurrent assertions in the bound checkers of ``dv/sva``,
+which the simulator runs. A proof passes only if every task ends in PASS, so a time-out or an undecided induction
+fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - size
+     - property
+     - engine
+   * - ``erf_fifo``
+     - 3 bits wide, depths 3 and 4
+     - the FIFO matches a reference queue, so nothing is lost, duplicated or reordered, and count and ready agree
+     - PDR, unbounded
+   * - ``erf_rr_arb``
+     - 4 and 10 requesters
+     - one-hot grant to a requester, and a held request is accepted before N other accepts
+     - PDR, unbounded
+   * - ``erf_flow_alloc``
+     - 4 contexts
+     - a buffer is granted only while free, quiet and idle, two buffers of a grant differ, ownership follows grants
+       and releases, and neither queue overflows
+     - PDR, unbounded
+   * - ``erf_read_issue``
+     - 2 contexts
+     - no tag is allocated while busy or quarantined, no tag is both, and with the caps held a channel's count
+       equals its open reads and never exceeds its cap (one channel, chosen freely, stands for all)
+     - k-induction, depth 10
+
+The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
+a quarantined tag with busy low, and never more reads of a channel than were issued on it. That the channel count
+also equals the number of busy tags on the channel is checked in simulation only, by the bound checker, because the
+sum over 64 tags left the solvers undecided.

@@ -467,6 +467,16 @@ def locate(row, lines):
     if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return number - 1
     matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) > 1:
+        # Where the text repeats, keep the lines that still offer the row's fault with its operator, which tells a
+        # reset value from the same assignment elsewhere.
+        path = os.path.join(ROOT, row["file"])
+        offered = set()
+        for found, text, _, options in candidates(path):
+            for operator, start, end, replacement in options:
+                if operator == row["operator"] and (text[:start] + replacement + text[end:]).strip() == row["new"]:
+                    offered.add(found - 1)
+        matches = [i for i in matches if i in offered]
     return matches[0] if len(matches) == 1 else None
 
 
@@ -644,13 +654,25 @@ def module_of(path):
     return match.group(1) if match else None
 
 
-def design_read(folder, top):
-    """Yosys lines that read the whole RTL of a copy with its top."""
+def design_read(folder, top, params):
+    """Yosys lines that read the whole RTL of a copy with its top and parameters."""
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     paths = " ".join(os.path.join(folder, f) for f in files)
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
-    return "read_slang %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (includes, top, paths, top)
+    overrides = " ".join("-G %s" % p for p in params)
+    return "read_slang %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (includes, overrides, top, paths,
+                                                                                   top)
+
+
+def ports_only_match(path):
+    """eqy match lines that cut the module at its ports and registers alone."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+    header = re.search(r"^\s*module\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", text, re.M | re.S)
+    names = re.findall(r"\b([A-Za-z_]\w*)\b", header.group(1)) if header else []
+    lines = ["gold-match %s" % name for name in names] + ["gold-match /.*_reg.*/"]
+    return "\n[match *]\nnodefault\n" + "\n".join(lines) + "\n"
 
 
 def prove(args):
@@ -680,10 +702,13 @@ def prove(args):
         top = module_of(path)
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
-            handle.write("[gold]\n" + design_read(ROOT, top) + "\n[gate]\n" +
-                         design_read(os.path.join(folder, "gate"), top) +
-                         "\n[strategy sby]\nuse sby\ndepth %d\nengine smtbmc bitwuzla\n" % args.depth)
-        result = subprocess.run(["eqy", "-f", "-d", os.path.join(folder, "work"), config], capture_output=True,
+            handle.write("[gold]\n" + design_read(ROOT, top, args.params) + "\n[gate]\n" +
+                         design_read(os.path.join(folder, "gate"), top, args.params) +
+                         (ports_only_match(path) if args.ports_only else "") +
+                         ("\n[collect *]\ngroup *\n" if args.whole else "") +
+                         "\n[strategy sat]\nuse sat\ndepth %d\n" % args.depth)
+        result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
+                                capture_output=True,
                                 text=True, env=dict(os.environ, TMPDIR="/tmp"))
         with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as handle:
             handle.write(result.stdout + result.stderr)
@@ -721,6 +746,11 @@ def main():
     parse_prove = commands.add_parser("prove", help="prove rows equivalent to the design with eqy")
     parse_prove.add_argument("--ids", required=True, help="comma-separated row ids")
     parse_prove.add_argument("--depth", type=int, default=20, help="induction depth of each partition")
+    parse_prove.add_argument("--params", nargs="*", default=[], help="parameters of the module, as NAME=VALUE")
+    parse_prove.add_argument("--jobs", type=int, default=1, help="partitions proved at once")
+    parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")
+    parse_prove.add_argument("--ports-only", action="store_true",
+                             help="match only ports and registers, for a fault that changes internal nets")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
 
     parse_list = commands.add_parser("list", help="print the rows")

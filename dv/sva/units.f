@@ -16,6 +16,7 @@ dv/sva/erf_ldpc_scoreboard_checker.sv
 dv/sva/erf_raid_checker.sv
 dv/sva/erf_raid_rebuild_checker.sv
 dv/sva/erf_bus_axi_checker.sv
+dv/sva/erf_bus_crc_checker.sv
 dv/sva/erf_bus_cpl_checker.sv
 dv/sva/erf_bus_obuf_checker.sv
 dv/sva/erf_bus_regs_checker.sv
