@@ -39,6 +39,7 @@ module erf_flow_step_checker #(
   localparam logic [1:0] SERIES_SOFT = 2'd1;
   localparam logic [1:0] SERIES_SWEEP = 2'd2;
   localparam logic [1:0] FOLD_SWEEP = 2'd2;
+  localparam logic [1:0] FOLD_MEMBER = 2'd3;
 
   int posted[CONTEXTS];
   logic [2:0] step_reads;
@@ -71,13 +72,15 @@ module erf_flow_step_checker #(
     if (rst) begin
       for (int c = 0; c < CONTEXTS; c++) posted[c] <= 0;
     end else begin
-      if (rg_valid) posted[rg_ctx] <= posted[rg_ctx] + int'(rg_count);
+      if (rg_valid && rg_fold != FOLD_MEMBER) posted[rg_ctx] <= posted[rg_ctx] + int'(rg_count);
       if (gen_inc) posted[gen_inc_ctx] <= 0;
       if (step_start) posted[p4_ctx] <= 0;
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst) rg_valid |-> posted[rg_ctx] + int'(rg_count) <= int'(step_full))
+  // Stripe member reads are bounded per member by the rebuild checker, so only the other steps are counted here.
+  assert property (@(posedge clk) disable iff (rst)
+                   rg_valid && rg_fold != FOLD_MEMBER |-> posted[rg_ctx] + int'(rg_count) <= int'(step_full))
   else
     $error("erf_flow_seq: context %0d posts %0d reads in a step of %0d", rg_ctx, posted[rg_ctx] + rg_count, step_full);
 

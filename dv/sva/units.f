@@ -5,11 +5,13 @@ dv/sva/erf_flow_alloc_owner_checker.sv
 dv/sva/erf_flow_engine_checker.sv
 dv/sva/erf_flow_select_checker.sv
 dv/sva/erf_flow_seq_checker.sv
+dv/sva/erf_flow_step_checker.sv
 dv/sva/erf_io_issue_checker.sv
 dv/sva/erf_io_issue_credit_checker.sv
 dv/sva/erf_io_intake_checker.sv
 dv/sva/erf_soft_asm_checker.sv
 dv/sva/erf_soft_map_checker.sv
+-f dv/sva/erf_cal.f
 dv/sva/erf_ldpc_handshake_checker.sv
 dv/sva/erf_ldpc_mem_checker.sv
 dv/sva/erf_ldpc_scoreboard_checker.sv
