@@ -218,7 +218,7 @@ synth-one:
 # decoder tests on their seeds, and coverage_report.py reads the merged data per unit
 
 COV_DIR := $(BUILD)/coverage
-COV_UNITS := flow io soft cal ldpc bus top common
+COV_UNITS := flow io soft cal ldpc raid bus top common
 COV_LIMIT := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
 COVERAGE_TESTS = $(TOP_TESTS) $(filter ldpc_dec%,$(UNIT_TESTS))
