@@ -1,10 +1,10 @@
 # Stressed-set targets, run outside CI by make targets
 
-TARGET_CASES := build/target_cases
+TARGET_CASES := $(BUILD)/target_cases
 TARGET_PROGRAMS := adaptive static
 TARGET_PAGES := 300
 TARGET_CIRC := 64
-TARGET_REPORT := build/test/targets_report.txt
+TARGET_REPORT := $(BUILD)/test/targets_report.txt
 
 # The static program's stream takes about 15 million cycles, so the watchdog and the case's wait limit are raised for
 # these two runs only. REORDER lets the jobs of one die wait for each other while the other dies go on.
@@ -17,7 +17,7 @@ target_$(1)_FILES := $$(TOP_FILES)
 target_$(1)_TOP := erf_tb_top
 target_$(1)_DUT := erf_top
 target_$(1)_SEEDS := 1
-target_$(1)_PLUSARGS := TEST=case CASE_DIR=$(TARGET_CASES)/$(1) RESULTS=build/test/target_$(1)/seed1.results \
+target_$(1)_PLUSARGS := TEST=case CASE_DIR=$(TARGET_CASES)/$(1) RESULTS=$(BUILD)/test/target_$(1)/seed1.results \
   $(TARGET_PLUSARGS)
 target_$(1)_TIMEOUT := 3600
 endef
@@ -28,10 +28,10 @@ $(foreach p,$(TARGET_PROGRAMS),$(eval $(call target_test,$(p))))
 .PHONY: target-cases
 target-cases:
 	@cd $(ROOT) && mkdir -p $(TARGET_CASES) && date +%s > $(TARGET_CASES)/start_time
-	@cd $(ROOT) && rm -f $(foreach p,$(TARGET_PROGRAMS),build/test/target_$(p)/seed1.results) $(TARGET_REPORT)
-	@cd $(ROOT)/model && $(PYTHON) -m erf_model targets --circ $(TARGET_CIRC) --out ../$(TARGET_CASES) \
-	  > ../$(TARGET_CASES)/model.log 2>&1 \
-	  || { cat ../$(TARGET_CASES)/model.log; echo "targets: the reference model failed"; exit 1; }
+	@cd $(ROOT) && rm -f $(foreach p,$(TARGET_PROGRAMS),$(BUILD)/test/target_$(p)/seed1.results) $(TARGET_REPORT)
+	@cd $(ROOT)/model && $(PYTHON) -m erf_model targets --circ $(TARGET_CIRC) --out $(TARGET_CASES) \
+	  > $(TARGET_CASES)/model.log 2>&1 \
+	  || { cat $(TARGET_CASES)/model.log; echo "targets: the reference model failed"; exit 1; }
 	@cd $(ROOT) && start=$$(cat $(TARGET_CASES)/start_time) && \
 	  echo "targets: stressed set written to $(TARGET_CASES) in $$(( $$(date +%s) - start )) s"
 
@@ -41,9 +41,9 @@ $(foreach p,$(TARGET_PROGRAMS),$(eval sim-target_$(p)-1: target-cases))
 .PHONY: target-report
 target-report: $(foreach p,$(TARGET_PROGRAMS),sim-target_$(p)-1)
 	@cd $(ROOT) && status=0; \
-	  for p in $(TARGET_PROGRAMS); do grep -q '^PASS' build/test/target_$$p/seed1.result || status=1; done; \
+	  for p in $(TARGET_PROGRAMS); do grep -q '^PASS' $(BUILD)/test/target_$$p/seed1.result || status=1; done; \
 	  $(PYTHON) dv/tests/target_report.py --pages $(TARGET_PAGES) --out $(TARGET_REPORT) \
-	    $(foreach p,$(TARGET_PROGRAMS),--program $(p) build/test/target_$(p)/seed1.results) || status=1; \
-	  echo "targets: wall time $$(( $$(date +%s) - $$(cat $(TARGET_CASES)/start_time) )) s, logs in build/test/target_*"; \
+	    $(foreach p,$(TARGET_PROGRAMS),--program $(p) $(BUILD)/test/target_$(p)/seed1.results) || status=1; \
+	  echo "targets: wall time $$(( $$(date +%s) - $$(cat $(TARGET_CASES)/start_time) )) s, logs in $(BUILD)/test/target_*"; \
 	  if [ $$status -eq 0 ]; then echo "targets: both runs passed every scoreboard check"; \
 	  else echo "targets: FAILED, see the run results above"; exit 1; fi

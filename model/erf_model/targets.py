@@ -91,7 +91,7 @@ def write_case(description, out_dir):
             raise ValueError(f"table write {address:04x} refused")
         stimulus.append(f"apb {address:04x} {data:08x} 0")
 
-    records, reads, dram, pages, rows = [], [], [], [], []
+    records, masks, reads, dram, pages, rows = [], [], [], [], [], []
     for index, job in enumerate(description["jobs"]):
         beats = flow.job_beats(job)
         (result,), _ = engine.feed(beats)
@@ -100,6 +100,7 @@ def write_case(description, out_dir):
 
         completion = result.completion
         records += [f"{beat:016x}" for beat in completion.beats()]
+        masks += [f"{mask:016x}" for mask in completion.compare_masks()]
         reads += [f"{index} {address:016x} {offsets:016x}" for address, offsets in result.reads]
         expected = dies.expected_page(job)
         pages += _page_lines(index, cases._number(job["dram"]), expected)
@@ -117,6 +118,7 @@ def write_case(description, out_dir):
     cases._write_lines(os.path.join(out_dir, "faults.txt"), [])
     code.build(z).write_hex(os.path.join(out_dir, "code"))
     cases._write_lines(os.path.join(out_dir, "expected_cpl.hex"), records)
+    cases._write_lines(os.path.join(out_dir, "expected_mask.hex"), masks)
     cases._write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
     cases._write_lines(os.path.join(out_dir, "expected_dram.txt"), dram)
     cases._write_lines(os.path.join(out_dir, "expected_pages.txt"), pages)
