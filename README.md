@@ -1,0 +1,105 @@
+# Suhl-ERF
+
+Suhl-ERF is the read-recovery engine of a 16-channel TLC/QLC NVMe SSD controller. It takes pages that the main read
+path's hard decoder failed, re-reads them through the flash channel sequencer in up to 32 recovery contexts, decodes
+them with a run-time-loaded QC-LDPC layered offset min-sum decoder, and writes corrected pages to buffer DRAM. Every job
+ends in exactly one completion record. The RTL is Verilog-2005, the testbench SystemVerilog, and the reference model
+Python.
+
+```
+              APB4                         job queue (AXIS 64)            completion queue (AXIS 64)
+               |                                 |                                 ^
+         +-----v------+   tables    +------------v-------------+   records   +-----+------+
+         | erf_regs   |------------>| erf_flow_seq             |------------>| erf_cpl    |
+         | registers  |  settings   | contexts, step engine,   |             +------------+
+         +------------+             | budgets, deadlines,      |<--- bias ---+------------+
+                                    | abort, buffer allocator  |             | erf_thr_cal|
+                                    +--+-------+--------+---+--+             +------------+
+                          read groups  |       | decode |   | DRAM write
+                              +--------v-+     | cmds   |   +---------------------+
+ descriptors (AXIS 64) <------| read      |    |        |                         |
+                              | issuer    |    |  +-----v--------+   +-------------v--+
+                              +-----+-----+    |  | erf_ldpc_dec |-->| erf_obuf       |
+                               tags |          |  | layered      |   | 2 slots, CRC32C|
+                              +-----v-----+    |  | min-sum      |   +-------+--------+
+ read data (AXIS 128) ------->| intake    |    |  +--+------+----+           |
+                              +-----+-----+    |     |      |        +-------v--------+
+                                    | beats    |     |      |        | erf_axi_wr     |--> AXI4 write (128)
+                              +-----v---------+|     |      |        | burst guard    |
+                              | erf_soft_asm  |<-----+      |        +----------------+
+                              | 4 soft buffers| columns     |
+                              +---------------+       +-----v------+
+                                                      | erf_llr_map|
+                                                      | LLR tables,|
+                                                      | defects,   |
+                                                      | tally      |
+                                                      +------------+
+```
+
+## Features that work
+
+- Job intake with every bad-job rule of the specification, up to `CONTEXTS` jobs at once, one step engine with
+  per-context generations, deadlines and abort by tag compared in parallel, and exactly one completion per job.
+- Step programs with hard retry (offset-set entry or adaptive offsets), soft reads of 3, 5 or 7 reads with extension
+  around the recorded center, threshold sweep with a fixed-point parabolic valley fit, neighbor-wordline read, LLR
+  calibration from the decoder's per-buffer tally, and stripe rebuild.
+- Retry state per channel, die, plane and page type (seeded at start, written back on success) and the signed
+  correction-count bias per page type, threshold and log-ratio bin after every failed decode.
+- Read issuer with a 64-tag pool, per-channel caps, a budget check before every read, and tag quarantine after a block
+  reset. Intake at 128 bits per cycle with no backpressure, packet checks (short, long, fail status), and erased and
+  all-zero classification.
+- Soft assembler with four single-port buffers, load-or-add decided on arrival, and per-bin cell counts. LLR mapper with
+  static and calibrated tables, a neighbor-conditioned class, defect bitmaps and a per-buffer decision tally.
+- LDPC decoder: code table loaded over APB, one circulant of Z lanes per cycle, pass 2 overlapping the next layer's pass
+  1, a column scoreboard, first syndrome weight during iteration 1, early escalation to the RAID step, a member mode
+  that folds only good members into the accumulator, and abort within its pipeline.
+- RAID unit with the stripe map, two accumulators granted in request order, members read in pairs and each
+  hard-decoded before it is folded in, and the rebuilt page decoded as a hard input.
+- Two-slot output buffer with CRC-32C check, AXI4 writer with one burst per page and a write-burst guard that survives a
+  block reset. APB registers with PSLVERR on refused accesses, statistics counters, and a C register header in
+  `sw/erf_regs.h`.
+
+Place and route is not built yet. [doc/known_issues.rst](doc/known_issues.rst) lists it with the missed recovery
+target and everything else that is open.
+
+## Building and testing
+
+The checks run with `make`. The tool commands, their versions and which tool runs each step are in
+[tools/README.rst](tools/README.rst), and the targets in [doc/build.rst](doc/build.rst).
+
+```
+make lint elab test formal
+```
+
+This is the command that CI runs, through `.ci/run`. The reference model needs Python 3 with NumPy and SciPy.
+
+## Documents
+
+| document | contents |
+|---|---|
+| [doc/interface.rst](doc/interface.rst) | ports, registers, tables, descriptors, records, reset, decoding rules |
+| [doc/units.rst](doc/units.rst) | signals between the units |
+| [doc/calibration_rules.rst](doc/calibration_rules.rst) | integer rules of soft reads, sweep, fit and LLR calibration |
+| [doc/design_review.rst](doc/design_review.rst) | design-review findings, their fixes and covering tests |
+| [doc/known_issues.rst](doc/known_issues.rst) | open items, missed targets and failing tests |
+| doc/flow.rst, io.rst, soft.rst, cal.rst, ldpc.rst, raid.rst, bus.rst | unit designs |
+| [doc/timing.rst](doc/timing.rst) | synthesis figures and the paths fixed |
+| [dv/README.rst](dv/README.rst) | testbench, models and test plan |
+| [model/README.rst](model/README.rst) | reference model |
+
+## Measured results
+
+| figure | measured | target | measured by |
+|---|---|---|---|
+| decoder cycles per iteration, shipped code table | 576, no stall, at CIRC 64, 128 and 256 | 576 | `make test-ldpc_dec_c256` |
+| ten iterations after the last soft beat, CIRC 256 | 5,965 cycles, no stall | at most 6,400 | `make test-top_dr10_ten_iterations` |
+| stressed pages recovered, adaptive program, CIRC 64 | 290 of 300 (96.7 %) | at least 97 % (missed) | `make targets` |
+| median NAND reads per recovered page | 3 | at most 5 | `make targets` |
+| latency p50 / p90 / p99, adaptive program | 120,754 / 212,433 / 439,958 cycles | printed beside the static program | `make targets` |
+| latency p50 / p90 / p99, static program | 268,844 / 380,739 / 434,263 cycles (243 of 300 recovered, median 11 reads) | reference | `make targets` |
+| full-size synthesis, ASAP7 slow corner | 543,315 cells, 170,349 um2, 297 RAM macros | | `make synth` |
+| clock, layout estimate of synthesis | 450 MHz met by 16 ps | 450 MHz | `make synth` |
+| clock, ideal wires before repair | worst endpoint -125 ps (deadline register) | no negative slack | `make synth` |
+
+The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
+other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. Place and route has not been run.
