@@ -5,9 +5,9 @@ Everything runs from the repository root through ``make``. Results, logs and scr
 ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``tools/README.rst`` lists the tool
 versions and which tool runs each step.
 
-Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test formal`` with one
-job per core. The whole run is meant to finish well inside ten minutes. Coverage and mutants run outside CI for now, for the
-reasons in the known issues.
+Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test formal mutants``
+with one job per core. The whole run is meant to finish well inside ten minutes. The mutants of the flow sequencer and the
+soft assembler, and coverage, run outside CI for now, for the reasons in the known issues.
 
 Targets
 -------

@@ -17,14 +17,17 @@ Features not built
    * - Place and route (``make pnr``) and the sign-off runs that depend on it
      - Not built. No routed netlist exists, so equivalence of a routed netlist, the gate-level test from an unknown
        state and the fast-corner hold check have not been run.
-   * - Coverage and mutant runs in CI
-     - CI runs ``make lint elab test formal``. ``make coverage`` (about 7 minutes on 8 cores) reached 90 % of lines and
+   * - Coverage and part of the mutant runs in CI
+     - CI runs ``make lint elab test formal mutants``, with the mutants of the bus, common, read issuer and intake, and
+       decoder units (18 killed, 5 settled by proof or waiver). ``make coverage`` (about 7 minutes on 8 cores) reached 90 % of lines and
        branches in every unit it counted, but the RAID unit was added to its report after that run and has not been
        measured. It fails on one cover point of the flow sequencer's selection checker (a decode result
-       held back while the result queue is full), which no test reaches yet. ``make mutants`` fails on two survivors,
+       held back while the result queue is full), which no test reaches yet. ``make mutants MUTANT_UNITS="flow soft"`` fails on two survivors,
        M006 (a read-data default in ``erf_flow_tables``) and M025 (a read-word default in ``erf_llr_map``). Both look
        equivalent at the ports, because the register block zeroes read data on writes and errors, but neither is
-       proved, and the two waivers are already used. Until these close, both targets stay out of CI.
+       proved: eqy starts both copies from any state rather than from reset, so it cannot use the fact that makes them
+       equal, and the whole-module proof of ``erf_llr_map`` did not finish. The two waivers are already used. Until
+       these close, coverage and the mutants of the flow sequencer and the soft assembler stay out of CI.
 
 Targets
 -------

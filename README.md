@@ -68,7 +68,7 @@ The checks run with `make`. The tool commands, their versions and which tool run
 [tools/README.rst](tools/README.rst), and the targets in [doc/build.rst](doc/build.rst).
 
 ```
-make lint elab test formal
+make lint elab test formal mutants
 ```
 
 This is the command that CI runs, through `.ci/run`. The reference model needs Python 3 with NumPy and SciPy.
