@@ -40,8 +40,8 @@ either
 
 * its budget is spent (``reads_used`` equals the budget from ``job_start``), in which case the grant cuts the group and
   raises ``budget_cut`` one cycle later, or
-* the channel of its next read has credit, a tag is free and a descriptor slot is free, in which case the grant issues the
-  read.
+* the channel of its next read has credit, a tag is on offer and a descriptor slot is free, in which case the grant
+  issues the read.
 
 Because only the context's own channel enters its request, a capped channel holds back only the contexts that read on it.
 A context is not granted in a cycle in which its ``rg_valid`` or ``job_start_valid`` arrives. Nothing is granted in the
@@ -57,7 +57,7 @@ A grant has these steps, one per cycle:
      - step
    * - t
      - arbitration. On a grant the group's index and count advance and ``reads_used`` and the context's outstanding count
-       go up. The tag is the lowest free tag, found one cycle earlier.
+       go up. The read takes the tag on offer, which the free-tag search registered in the cycle before.
    * - t + 1
      - select. The group's fields are read for the granted context, and the read's index is taken as one below the
        group's advanced index. The tag table entry is written, the tag is marked busy and the channel count goes up.
@@ -111,9 +111,15 @@ The pool has 64 tags. Each tag has a busy bit and a quarantine bit (never both s
      - 4
      - channel credit returned with the tag
 
-The lowest tag that is neither busy nor quarantined is found by a two-level search over groups of eight and registered, so
-the search is off the arbitration path. The tag granted in the previous cycle is masked out of the search, because its busy
-bit is only set one cycle after the grant.
+Tags are handed out from a free mask, a register of the tags that are neither busy nor quarantined. Every cycle it is
+written from the busy and quarantine bits, less the tag going busy in that cycle and, in any cycle that can grant, less the
+tag on offer. The lowest tag of the mask is found by a two-level search over groups of eight and registered as the tag on
+offer. Both the mask and the search start from flops, so neither sits on the arbitration path, and a tag that was just
+granted is never offered again before its busy bit is set.
+
+The mask costs a cycle of latency. A released tag can be granted three cycles after its release, and a tag on offer that no
+grant takes returns to the mask a cycle later. While a single tag is free it is therefore on offer in two cycles out of
+four. Which tag a read gets is not part of the interface.
 
 Quarantine
 ~~~~~~~~~~
@@ -178,7 +184,7 @@ the previous one ended already sees that tag free. Collisions with the issuer ar
    * - lookup and the release of the same tag by the response ending
      - the lookup sees the tag free, so a duplicate response is dropped with ``STALE_TAG``
    * - release and a new grant
-     - never the same tag, because the search only offers tags that were free a cycle earlier
+     - never the same tag, because the search only offers tags that were free two cycles earlier
 
 Response checks
 ~~~~~~~~~~~~~~~

@@ -169,6 +169,17 @@ the unit.
      - 116
      - The index is read at select rather than at the grant. The grant has advanced the group's index by then, so
        the read's index is one below it.
+   * - ``u_issue`` select stage into the free-tag search
+     - -88
+     - 89
+     - The free mask is a register written a cycle ahead, without the tag going busy and the tag on offer, so the
+       search for the next tag starts from flops. A released tag can now be granted three cycles after its release
+       rather than two.
+   * - ``u_issue`` selected context into the channel counts
+     - -39
+     - 89
+     - This path came up once the free-tag search was fixed. The selected channel now only chooses between each
+       count and its increment or decrement.
    * - ``u_stats`` decoder stall count into its 32-bit saturating add
      - -73
      - 155

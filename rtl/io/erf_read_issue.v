@@ -203,6 +203,8 @@ module erf_read_issue (
   // channel credit
   reg [COUNT_W-1:0] chan_count_reg[0:CHANNELS-1];
   reg [CHANNELS-1:0] chan_credit;
+  reg [CHANNELS-1:0] chan_issue;
+  reg [CHANNELS-1:0] chan_release;
 
   // tag pool and tag table
   reg [TAGS-1:0] busy_reg;
@@ -217,7 +219,8 @@ module erf_read_issue (
   reg [CHAN_W-1:0] tag_chan_reg[0:TAGS-1];
 
   // free tag search
-  reg [TAGS-1:0] free_vector;
+  reg [TAGS-1:0] taken_vector;
+  reg [TAGS-1:0] free_mask_reg;
   reg [TAG_W-1:0] free_first;
   reg free_any;
   reg [7:0] free_group_any;
@@ -466,7 +469,15 @@ module erf_read_issue (
 
   // channel counts
   // A read counts from the cycle after its grant until the intake releases its tag, so the count never trails the
-  // reads outstanding at the port.
+  // reads outstanding at the port. The selected channel arrives late through the context mux, so it only picks
+  // between the count and its increment or decrement.
+  always @* begin
+    for (n = 0; n < CHANNELS; n = n + 1) begin
+      chan_issue[n]   = sel_issue && (sel_chan == n[CHAN_W-1:0]);
+      chan_release[n] = tag_release_valid && tag_release_busy && (tag_release_chan == n[CHAN_W-1:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (n = 0; n < CHANNELS; n = n + 1) begin
@@ -474,9 +485,11 @@ module erf_read_issue (
       end
     end else begin
       for (n = 0; n < CHANNELS; n = n + 1) begin
-        chan_count_reg[n] <= chan_count_reg[n]
-            + {{(COUNT_W - 1) {1'b0}}, sel_issue && (sel_chan == n[CHAN_W-1:0])}
-            - {{(COUNT_W - 1) {1'b0}}, tag_release_valid && tag_release_busy && (tag_release_chan == n[CHAN_W-1:0])};
+        if (chan_issue[n] && !chan_release[n]) begin
+          chan_count_reg[n] <= chan_count_reg[n] + 1'b1;
+        end else if (chan_release[n] && !chan_issue[n]) begin
+          chan_count_reg[n] <= chan_count_reg[n] - 1'b1;
+        end
       end
     end
   end
@@ -526,15 +539,32 @@ module erf_read_issue (
     end
   end
 
-  // free tag search
-  // The tag granted last cycle is not busy yet, so it is masked here to avoid handing it out twice.
+  // free tag mask
+  // The mask is registered a cycle ahead of the search. It leaves out the tag going busy now and the tag on offer in
+  // any cycle that can grant, whether or not a grant takes it, so the search starts from flops and the arbiter's
+  // result stays off this path. A tag left out without a grant is back in the mask a cycle later.
   always @* begin
-    free_vector = ~busy_reg & ~quar_reg;
+    taken_vector = {TAGS{1'b0}};
     if (sel_issue) begin
-      free_vector[sel_tag_reg] = 1'b0;
+      taken_vector[sel_tag_reg] = 1'b1;
     end
+    if (free_valid_reg && !sel_valid_reg) begin
+      taken_vector[free_tag_reg] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      free_mask_reg <= {TAGS{1'b0}};
+    end else begin
+      free_mask_reg <= ~busy_reg & ~quar_reg & ~taken_vector;
+    end
+  end
+
+  // lowest tag of the mask
+  always @* begin
     for (f = 0; f < 8; f = f + 1) begin
-      free_group_any[f] = |free_vector[f*8+:8];
+      free_group_any[f] = |free_mask_reg[f*8+:8];
     end
     free_any = |free_group_any;
     free_group = 3'd0;
@@ -545,7 +575,7 @@ module erf_read_issue (
         group_found = 1'b1;
       end
     end
-    free_group_bits = free_vector[{free_group, 3'b000}+:8];
+    free_group_bits = free_mask_reg[{free_group, 3'b000}+:8];
     free_bit = 3'd0;
     bit_found = 1'b0;
     for (f = 0; f < 8; f = f + 1) begin
