@@ -278,14 +278,17 @@ module erf_intake (
 
   // generation and beat checks
   // A beat is stale once its context's generation has moved, and every later beat of the response stays stale.
-  reg [GEN_W-1:0] gen_now;
-  integer gen_index;
-  always @(*) begin
-    gen_now = {GEN_W{1'b0}};
-    for (gen_index = 0; gen_index < CONTEXTS; gen_index = gen_index + 1) begin
-      gen_now = gen_now | ({GEN_W{pkt_ctx_reg == gen_index[CTX_W-1:0]}} & ctx_gen[gen_index*GEN_W+:GEN_W]);
-    end
-  end
+  wire [GEN_W-1:0] gen_now;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(GEN_W)
+  ) u_gen_sel (
+      .index (pkt_ctx_reg),
+      .fields(ctx_gen),
+      .field (gen_now)
+  );
+
   wire stale_beat = (gen_now != pkt_gen_reg) || (!s1_first_reg && pkt_dead_reg);
   wire over = (s1_beat_reg == BEAT_OVER);
   wire forward = s1_valid_reg && pkt_busy_reg && pkt_status_ok_reg && !stale_beat && !over
