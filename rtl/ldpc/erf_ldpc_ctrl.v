@@ -129,7 +129,6 @@ module erf_ldpc_ctrl #(
   localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam SHIFT_W = (CIRC > 1) ? $clog2(CIRC) : 1;
   localparam G = `ERF_GEN_W;
-  localparam GEN_SHIFT = $clog2(G);
   localparam ITER_W = `ERF_ITER_W;
   localparam POS_W = `ERF_POS_W;
   localparam LAYER_W = 4;
@@ -352,7 +351,15 @@ module erf_ldpc_ctrl #(
   wire [2:0] reads_rounded;
 
   // command intake
-  assign dc_gen_now = ctx_gen[{dc_ctx, {GEN_SHIFT{1'b0}}}+:G];
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(G)
+  ) u_command_gen (
+      .index (dc_ctx),
+      .fields(ctx_gen),
+      .field (dc_gen_now)
+  );
+
   assign accept = dc_ready && dc_valid;
   assign command_live = (dc_gen_now == dc_gen);
   assign dc_ready = (state_reg == S_IDLE) && !rst;
@@ -380,7 +387,15 @@ module erf_ldpc_ctrl #(
   end
 
   // abandon on a new generation
-  assign gen_now = ctx_gen[{ctx_reg, {GEN_SHIFT{1'b0}}}+:G];
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(G)
+  ) u_decode_gen (
+      .index (ctx_reg),
+      .fields(ctx_gen),
+      .field (gen_now)
+  );
+
   assign running = (state_reg != S_IDLE) && (state_reg != S_RESULT) && (state_reg != S_ABORT);
 
   always @(posedge clk) begin
