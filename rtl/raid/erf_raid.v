@@ -62,7 +62,6 @@ module erf_raid #(
   localparam Z = CIRC;
   localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam G = `ERF_GEN_W;
-  localparam GEN_SHIFT = $clog2(G);
   localparam MEMBERS = STRIPE_MAX + 1;
   localparam SLOTS = 32;
   localparam MEMBER_W = `ERF_MEMBER_W;
@@ -390,7 +389,18 @@ module erf_raid #(
 
   // A waiting rebuild whose context has moved on is dropped at the head. A grant waits for a cycle in which stage D
   // has no answer to send, because both leave through the one event register.
-  wire head_stale = (ctx_gen[{head_ctx, {GEN_SHIFT{1'b0}}}+:G] != head_gen);
+  wire [G-1:0] head_gen_now;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(G)
+  ) u_head_gen (
+      .index (head_ctx),
+      .fields(ctx_gen),
+      .field (head_gen_now)
+  );
+
+  wire head_stale = (head_gen_now != head_gen);
   wire free_any = !(&owned_reg);
   wire free_acc = owned_reg[0];
   wire grant = wait_valid && !head_stale && free_any && !d_event;
@@ -399,7 +409,23 @@ module erf_raid #(
   assign wait_pop = wait_valid && (head_stale || grant);
 
   // releases: on request, or once the owner's generation differs
-  reg [ACCS-1:0] release_now;
+  reg  [  ACCS-1:0] release_now;
+
+  wire [ACCS*G-1:0] owner_gen_now;
+
+  genvar owner;
+  generate
+    for (owner = 0; owner < ACCS; owner = owner + 1) begin : g_owner_gen
+      erf_ctx_sel #(
+          .COUNT(CONTEXTS),
+          .WIDTH(G)
+      ) u_owner_gen (
+          .index (owner_ctx_reg[owner]),
+          .fields(ctx_gen),
+          .field (owner_gen_now[owner*G+:G])
+      );
+    end
+  endgenerate
 
   always @* begin
     for (a = 0; a < ACCS; a = a + 1) begin
@@ -413,8 +439,7 @@ module erf_raid #(
       stale_reg <= {ACCS{1'b0}};
     end else begin
       for (a = 0; a < ACCS; a = a + 1) begin
-        stale_reg[a] <= owned_reg[a] && !release_now[a] &&
-            (ctx_gen[{owner_ctx_reg[a], {GEN_SHIFT{1'b0}}}+:G] != owner_gen_reg[a]);
+        stale_reg[a] <= owned_reg[a] && !release_now[a] && (owner_gen_now[a*G+:G] != owner_gen_reg[a]);
       end
     end
   end
