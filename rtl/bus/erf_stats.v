@@ -42,7 +42,6 @@ module erf_stats (
 
   localparam CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam G = `ERF_GEN_W;
-  localparam GEN_SHIFT = $clog2(G);
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam HALF_W = COUNT_W / 2;
@@ -224,7 +223,17 @@ module erf_stats (
 
   // decodes
   // A command of an old generation is taken by the decoder and dropped, so only a live one starts a decode.
-  wire [G-1:0] dc_gen_now = ctx_gen[{dc_ctx, {GEN_SHIFT{1'b0}}}+:G];
+  wire [G-1:0] dc_gen_now;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(G)
+  ) u_command_gen (
+      .index (dc_ctx),
+      .fields(ctx_gen),
+      .field (dc_gen_now)
+  );
+
   reg decode_start_reg;
   reg decode_result_reg;
   reg early_reg;
