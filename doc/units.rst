@@ -17,6 +17,12 @@ event that belongs to a context carries the generation it was issued under. A un
 generation with ``ctx_gen`` and drops the command when they differ. The flow sequencer drops any event whose generation is
 old. Generations increment whenever a context leaves a step early, ends a job or abandons a decode.
 
+A unit reads one context's generation out of ``ctx_gen`` through the common selector ``erf_ctx_sel``, an AND-OR over
+one-hot compares of the context number. No part-select is indexed by the context, so the selection stays inside the
+vector when ``CONTEXTS`` is not a power of two. The intake uses one for the packet's context, the decoder control one for
+a new command and one for the running decode, the RAID unit one for the head of its wait queue and one for each
+accumulator owner, and the statistics unit one for the decode command it counts.
+
 Configuration bus
 -----------------
 
