@@ -123,7 +123,9 @@ Paths in every ``.f`` list are relative to the repository root. ``rtl/erf.f`` li
 section per unit, and takes the common blocks from ``rtl/common/erf_common.f``. ``rtl/erf_asap7.f`` is added to it for
 simulation of the macro build. It defines ``ERF_ASAP7_MACROS`` and names the macro models in ``rtl/asap7`` as library
 files. Synthesis reads the macros' Liberty and LEF views instead of these models. The checkers of the common blocks are
-listed in ``dv/sva/common.f``. Each checker file ends with its ``bind``, so listing it checks every instance.
+listed in ``dv/sva/common.f``. Each checker file ends with its ``bind``, so listing it checks every instance. The two
+RAM checkers hold their checks off for the first cycles with the counter in ``dv/sva/erf_warmup.sv``, which a list must
+name before either of them.
 
 Memories
 --------

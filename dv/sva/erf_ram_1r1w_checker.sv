@@ -12,21 +12,22 @@ module erf_ram_1r1w_checker #(
 
   // The wrappers have no reset, and the logic that drives them holds random values until its own reset has taken
   // effect, so the checks start a few cycles after time zero.
-  int unsigned warmup_cycles;
-  initial warmup_cycles = 0;
-  always @(posedge clk) begin
-    if (warmup_cycles < 4) begin
-      warmup_cycles <= warmup_cycles + 1;
-    end
-  end
+  logic active;
 
-  assert property (@(posedge clk) disable iff (warmup_cycles < 4) !(rd_en && wr_en && rd_addr == wr_addr))
+  erf_warmup #(
+      .CYCLES(4)
+  ) u_warmup (
+      .clk   (clk),
+      .active(active)
+  );
+
+  assert property (@(posedge clk) disable iff (!active) !(rd_en && wr_en && rd_addr == wr_addr))
   else $error("erf_ram_1r1w: read and write of address %0d in one cycle", rd_addr);
 
-  assert property (@(posedge clk) disable iff (warmup_cycles < 4) rd_en |-> rd_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!active) rd_en |-> rd_addr < DEPTH)
   else $error("erf_ram_1r1w: read address %0d past depth %0d", rd_addr, DEPTH);
 
-  assert property (@(posedge clk) disable iff (warmup_cycles < 4) wr_en |-> wr_addr < DEPTH)
+  assert property (@(posedge clk) disable iff (!active) wr_en |-> wr_addr < DEPTH)
   else $error("erf_ram_1r1w: write address %0d past depth %0d", wr_addr, DEPTH);
 
 endmodule

@@ -10,15 +10,16 @@ module erf_ram_sp_checker #(
 
   // The wrappers have no reset, and the logic that drives them holds random values until its own reset has taken
   // effect, so the checks start a few cycles after time zero.
-  int unsigned warmup_cycles;
-  initial warmup_cycles = 0;
-  always @(posedge clk) begin
-    if (warmup_cycles < 4) begin
-      warmup_cycles <= warmup_cycles + 1;
-    end
-  end
+  logic active;
 
-  assert property (@(posedge clk) disable iff (warmup_cycles < 4) en |-> addr < DEPTH)
+  erf_warmup #(
+      .CYCLES(4)
+  ) u_warmup (
+      .clk   (clk),
+      .active(active)
+  );
+
+  assert property (@(posedge clk) disable iff (!active) en |-> addr < DEPTH)
   else $error("erf_ram_sp: address %0d past depth %0d", addr, DEPTH);
 
 endmodule

@@ -1,5 +1,6 @@
 -f rtl/common/erf_common.f
 -f rtl/ldpc/erf_ldpc.f
+dv/sva/erf_warmup.sv
 dv/sva/erf_ram_1r1w_checker.sv
 dv/sva/erf_ram_sp_checker.sv
 dv/unit/ldpc/erf_ldpc_dec_tb.sv
