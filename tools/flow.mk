@@ -173,9 +173,9 @@ sim-model_selftest-0:
 	  cat $(MODEL_SELFTEST_DIR)/seed0.result
 
 # ---------------------------------------------------------------------------------------------------------------------
-# synthesis: gatesyn runs tools/synth.tcl on the ASAP7 settings of syn/asap7.mk, and synth_report.py reads its reports
+# synthesis: gatesyn runs tools/synth.tcl on the ASAP7 settings of syn/config.mk, and synth_report.py reads its reports
 
-include $(ROOT)/syn/asap7.mk
+include $(ROOT)/syn/config.mk
 
 # the full-size design
 SYNTH_PARAMS := CIRC=256 CONTEXTS=32 SOFT_BITS=3 STRIPE_MAX=31
@@ -191,7 +191,7 @@ space := $(subst ,, )
 commas = $(subst $(space),$(comma),$(strip $(1)))
 UNIT_DIR = $(BUILD)/synth/$(UNIT)$(if $(strip $(PARAMS)),-$(subst =,,$(subst $(space),-,$(strip $(PARAMS)))))
 
-# $(1) folder, $(2) top, $(3) file lists, $(4) parameters
+# $(1) folder, $(2) top, $(3) file lists, $(4) parameters, $(5) folder of the stages for equivalence checking
 define run_synth
 @if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(PLATFORM_DIR)" ]; then \
 	  echo "synth: FLOW_HOME does not lead to the asap7 platform ($(PLATFORM_DIR)), so nothing was synthesized"; exit 1; fi
@@ -199,8 +199,8 @@ define run_synth
 @echo "synth: $(2) $(strip $(4)) into $(1)"
 @cd $(ROOT) && status=0; $(GATESYN) --run-record $(1)/synth.json tools/synth.tcl top=$(2) out=$(1) \
 	  lists=$(call commas,$(3)) params=$(call commas,$(4)) defines=ERF_ASAP7_MACROS \
-	  libs=$(call commas,$(WC_LIB_FILES) $(ADDITIONAL_LIBS)) lefs=$(call commas,$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)) \
-	  dont_use='$(call commas,$(DONT_USE_CELLS))' sdc=$(SDC_FILE) threads=$(SYNTH_THREADS) \
+	  libs=$(call commas,$(WC_LIB_FILES)) lefs=$(call commas,$(TECH_LEF) $(SC_LEF) $(ADDITIONAL_LEFS)) \
+	  dont_use='$(call commas,$(DONT_USE_CELLS))' sdc=$(SDC_FILE) threads=$(SYNTH_THREADS) $(if $(5),stages=$(5)) \
 	  > $(1)/synth.log 2>&1 || status=$$?; \
 	  $(PYTHON) tools/synth_report.py --dir $(1) --top $(2) --status $$status
 endef
@@ -306,3 +306,85 @@ endef
 $(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(p))))
 
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+
+# ---------------------------------------------------------------------------------------------------------------------
+# place and route: each unit of PNR_UNITS (syn/config.mk) is synthesized on its own by gatesyn, laid out by laypnr
+# under OpenROAD-flow-scripts, read by syn/pnr_report.py, and its routed netlist proved equal to its RTL by eqcheck
+
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+PNR_DIR := $(BUILD)/pnr
+PNR_THREADS ?= 4
+PNR_EQ_BUDGET ?= 3600
+unit_dir = $(PNR_DIR)/$(1)
+flow_results = $(call unit_dir,$(1))/flow/results/$(PLATFORM)/$(1)/base
+
+# The flow runs in a make of its own, so it must not join this make's job server.
+FLOW_MAKE = cd $(call unit_dir,$(1)) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(call unit_dir,$(1))/flow DESIGN_NAME=$(1) \
+  SYNTH_NETLIST_FILES=$(call unit_dir,$(1))/synth/netlist.v OPENROAD_EXE=$$$$(command -v $(LAYPNR)) \
+  NUM_CORES=$(PNR_THREADS)
+
+# eqcheck refuses inputs in its working folder, so they go one folder below it.
+define eq_job
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(1)'
+verilog_design2_top: '$(1)'
+liberty_files: [$(call commas,$(foreach f,$(WC_LIB_FILES),'$(f)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $(PNR_EQ_BUDGET)
+threads: $(PNR_THREADS)
+report_json: 'report.json'
+endef
+
+# $(1) unit module
+define pnr_unit_rules
+.PHONY: pnr-synth-$(1) pnr-layout-$(1) pnr-report-$(1) pnr-eq-inputs-$(1) pnr-eq-$(1) pnr-$(1)
+pnr-synth-$(1):
+	$$(call run_synth,$(call unit_dir,$(1))/synth,$(1),$(RTL_LIST),$(PNR_PARAMS_$(1)),$(call unit_dir,$(1))/synth/stages)
+
+pnr-layout-$(1):
+	@rm -rf $(call unit_dir,$(1))/flow && mkdir -p $(call unit_dir,$(1))/flow
+	@echo "pnr: laying out $(1) in $(call unit_dir,$(1))/flow"
+	@start=$$$$(date +%s); status=0; $(call FLOW_MAKE,$(1)) > $(call unit_dir,$(1))/layout.log 2>&1 || status=$$$$?; \
+	  echo "layout exit $$$$status after $$$$(( $$$$(date +%s) - start )) s" > $(call unit_dir,$(1))/layout.status; \
+	  cat $(call unit_dir,$(1))/layout.status
+
+pnr-report-$(1):
+	@cd $(ROOT) && status=0; $(PYTHON) syn/pnr_report.py --design $(1) --work $(call unit_dir,$(1))/flow \
+	  --status-file $(call unit_dir,$(1))/layout.status > $(call unit_dir,$(1))/report.txt 2>&1 || status=$$$$?; \
+	  cat $(call unit_dir,$(1))/report.txt; exit $$$$status
+
+pnr-eq-inputs-$(1):
+	@rm -rf $(call unit_dir,$(1))/eq && mkdir -p $(call unit_dir,$(1))/eq/in
+	@cp $(call flow_results,$(1))/6_final.v $(call unit_dir,$(1))/eq/in/routed.v
+	@cp -r $(call unit_dir,$(1))/synth/stages $(call unit_dir,$(1))/eq/in/stages
+	@cd $(ROOT) && $(GATESYN) ref --top $(1) $(addprefix -G ,$(PNR_PARAMS_$(1))) -D ERF_ASAP7_MACROS \
+	  $(addprefix --lib ,$(WC_LIB_FILES)) -f $(RTL_LIST) -o $(call unit_dir,$(1))/eq/in/ref.v \
+	  --findings $(call unit_dir,$(1))/eq/findings.txt > $(call unit_dir,$(1))/eq/ref.log 2>&1 \
+	  || { tail -5 $(call unit_dir,$(1))/eq/ref.log; echo "pnr: $(1) equivalence FAILED (no reference)"; exit 1; }
+
+# the job file is written as the recipe expands, so the folder must exist before
+pnr-eq-$(1): pnr-eq-inputs-$(1)
+	$$(file >$(call unit_dir,$(1))/eq/job.yaml,$$(call eq_job,$(1)))
+	@cd $(call unit_dir,$(1))/eq && start=$$$$(date +%s); status=0; \
+	  $(EQCHECK) --config job.yaml > eq.log 2>&1 || status=$$$$?; \
+	  echo "equivalence exit $$$$status after $$$$(( $$$$(date +%s) - start )) s" > eq.status; \
+	  tail -3 eq.log; cat eq.status; \
+	  if [ $$$$status -eq 0 ]; then echo "pnr: $(1) routed netlist equal to its RTL"; \
+	  else echo "pnr: $(1) equivalence FAILED (exit $$$$status)"; exit 1; fi
+
+pnr-$(1):
+	@$(MAKE) --no-print-directory pnr-synth-$(1)
+	@$(MAKE) --no-print-directory pnr-layout-$(1)
+	@status=0; $(MAKE) --no-print-directory pnr-report-$(1) || status=1; \
+	  $(MAKE) --no-print-directory pnr-eq-$(1) || status=1; exit $$$$status
+endef
+
+$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(u))))

@@ -1,7 +1,7 @@
 # Synthesis of one top for flow.mk, given as name=value words with comma-separated lists
 
 # words
-array set word {params "" defines "" lefs "" dont_use "" keep "" threads 2}
+array set word {params "" defines "" lefs "" dont_use "" keep "" threads 2 stages ""}
 foreach item $argv {
   set split [string first = $item]
   if {$split < 1} {
@@ -105,7 +105,12 @@ foreach value [items $word(params)] {
 }
 read_rtl {*}$options {*}$sources
 read_sdc $word(sdc)
-synthesize
+# stages= keeps the intermediate netlists that equivalence checking takes as hints
+if {$word(stages) ne ""} {
+  synthesize -stages $word(stages)
+} else {
+  synthesize
+}
 
 # reports
 set out $word(out)
