@@ -388,3 +388,42 @@ pnr-$(1):
 endef
 
 $(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(u))))
+
+# Gate level: the synthesized netlist of erf_top at the layout's parameters runs in Poppy with the platform's RVT cell
+# models and the macro models of rtl/asap7, without timing checks. netlist_wrapper.py gives the netlist back the
+# parameters that the testbenches set.
+GATE_DIR := $(PNR_DIR)/$(TOP)
+GATE_PARAMS = CIRC=$(PNR_CIRC) CONTEXTS=$(PNR_CONTEXTS) SOFT_BITS=$(PNR_SOFT_BITS) STRIPE_MAX=$(PNR_STRIPE_MAX)
+GATE_CELLS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_CASE := hard_offset_set
+GATE_TIMEOUT ?= 1800
+GATE_SIM = $(POPPY) sim -nospecify +incdir+rtl/common $(GATE_DIR)/gate/wrapper.v $(GATE_DIR)/gate/netlist.v \
+  $(GATE_CELLS) -f $(ASAP7_LIST)
+
+# $(1) run name, $(2) sources and options
+define gate_run
+@mkdir -p $(GATE_DIR)/gate
+@cd $(ROOT) && status=0; timeout $(GATE_TIMEOUT) $(GATE_SIM) $(2) --status $(GATE_DIR)/gate/$(1).status \
+	  > $(GATE_DIR)/gate/$(1).log 2>&1 || status=$$?; \
+	  tools/judge_test.sh gate_$(1) 1 $$status $(GATE_DIR)/gate/$(1).log $(GATE_DIR)/gate/$(1).status \
+	    > $(GATE_DIR)/gate/$(1).result; \
+	  cat $(GATE_DIR)/gate/$(1).result; grep -q '^PASS' $(GATE_DIR)/gate/$(1).result
+endef
+
+.PHONY: pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test
+pnr-synth-top:
+	$(call run_synth,$(GATE_DIR)/synth,$(TOP),$(RTL_LIST),$(GATE_PARAMS))
+
+pnr-gate-netlist:
+	@rm -rf $(GATE_DIR)/gate && mkdir -p $(GATE_DIR)/gate
+	@cd $(ROOT) && $(PYTHON) dv/gate/netlist_wrapper.py --netlist $(GATE_DIR)/synth/netlist.v \
+	  --out-netlist $(GATE_DIR)/gate/netlist.v --out-wrapper $(GATE_DIR)/gate/wrapper.v $(GATE_PARAMS)
+
+# from an unknown state through reset, every control output known
+pnr-gate-reset:
+	$(call gate_run,reset,dv/gate/erf_gate_reset_tb.sv --top erf_gate_reset_tb)
+
+# one top-level test, a hard retry case from job to completion
+pnr-gate-test: top-cases
+	$(call gate_run,test,-f dv/tb/erf_tb.f --top erf_tb_top $(addprefix -G,$(GATE_PARAMS)) --seed 1 \
+	  +TEST=case +CASE_DIR=$(TOP_CASES)/$(GATE_CASE))
