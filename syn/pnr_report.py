@@ -100,13 +100,50 @@ def route_violations(log_text):
     return int(counts[-1])
 
 
+def summary_table(root, units):
+    """One row per unit from its report.json and equivalence status, and whether all of them passed."""
+    header = ("unit", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "open",
+              "layout s", "equivalence")
+    rows = []
+    passed = True
+    for unit in units:
+        try:
+            with open(os.path.join(root, unit, "report.json"), encoding="utf-8") as handle:
+                result = json.load(handle)
+        except (OSError, ValueError):
+            result = {"errors": ["no report"]}
+        try:
+            with open(os.path.join(root, unit, "eq", "eq.status"), encoding="utf-8") as handle:
+                match = re.fullmatch(r"equivalence exit (\d+) after (\d+) s\s*", handle.read())
+            proof = "not understood" if not match else \
+                ("equal" if match.group(1) == "0" else f"exit {match.group(1)}") + f" ({match.group(2)} s)"
+        except OSError:
+            match = None
+            proof = "not run"
+        passed = passed and not result["errors"] and bool(match) and match.group(1) == "0"
+        rows.append([unit] + [str(result.get(key, "-")) for key in (
+            "cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "drc", "open_nets",
+            "layout_s")] + [proof])
+    widths = [max(len(row[i]) for row in rows + [list(header)]) for i in range(len(header))]
+    for row in [list(header)] + rows:
+        print("  ".join(cell.rjust(width) if i else cell.ljust(width) for i, (cell, width) in
+                        enumerate(zip(row, widths))))
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--design", required=True)
-    parser.add_argument("--work", required=True, help="WORK_HOME of the flow")
-    parser.add_argument("--status-file", required=True)
+    parser.add_argument("--design")
+    parser.add_argument("--work", help="WORK_HOME of the flow")
+    parser.add_argument("--status-file")
     parser.add_argument("--clock", action="append", default=["clk"])
+    parser.add_argument("--summary", help="folder of all units' runs, to print their table")
+    parser.add_argument("--units", nargs="*", default=[])
     args = parser.parse_args()
+    if args.summary:
+        return 0 if summary_table(args.summary, args.units) else 1
+    if not (args.design and args.work and args.status_file):
+        parser.error("--design, --work and --status-file are needed for one unit")
 
     base = os.path.join("asap7", args.design, "base")
     results = os.path.join(args.work, "results", base)
