@@ -29,6 +29,8 @@ help:
 	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
 	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
+	@echo "make pnr          lay out every unit at CIRC 64, prove it, and run the top's netlist (not in CI)"
+	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
 	@echo "make clean        remove build/"
 
 lint: $(LINT_TARGETS)
@@ -72,7 +74,14 @@ targets: target-report
 formal: $(FORMAL_TARGETS)
 	@echo "formal: all proofs passed"
 
-# not built yet
+# Layout sign-off, outside CI. Every unit in PNR_UNITS is synthesized, laid out, checked and proved on its own, then
+# the synthesized top runs at gate level. A failing unit does not stop the others.
 pnr:
-	@echo "make $@: this target is not built yet, so nothing was checked"
-	@exit 1
+	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	  if $(MAKE) --no-print-directory pnr-synth-top && $(MAKE) --no-print-directory pnr-gate-netlist; then \
+	    $(MAKE) --no-print-directory pnr-gate-reset || status=1; \
+	    $(MAKE) --no-print-directory pnr-gate-test || status=1; \
+	  else status=1; fi; \
+	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) || status=1; \
+	  if [ $$status -eq 0 ]; then echo "pnr: every unit signed off, and the netlist of $(TOP) passed at gate level"; \
+	  else echo "pnr: FAILED"; fi; exit $$status
