@@ -18,14 +18,13 @@ set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Resets
-# rst and rst_por are synchronous and reach the data pins of most registers over one net each, which stays
-# unbuffered until placement builds its tree. Before placement we time data pins only, so the paths from these two
-# ports are cut here, to keep synthesis from sizing logic against an unbuffered net. Layout sets ERF_TIME_RESETS=1
-# once the reset trees exist, and then times them like any other input.
-if {![info exists ::env(ERF_TIME_RESETS)] || $::env(ERF_TIME_RESETS) != 1} {
-  set reset_ports [get_ports -quiet {rst rst_por}]
-  if {[llength $reset_ports] > 0} {
-    set_false_path -from $reset_ports
-  }
+# resets
+
+# rst and rst_por are synchronous and reach the data pins of most registers over one net each, which stays unbuffered
+# until placement buffers it. Before placement we time data pins only, so the paths from these two ports are cut, to
+# keep synthesis from sizing logic against an unbuffered net. Layout takes the cut back before clock tree synthesis
+# (syn/time_resets.tcl), once the reset trees exist, and times the resets like any other input from then on.
+set reset_ports [get_ports -quiet {rst rst_por}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
 }
