@@ -7,7 +7,7 @@ include dv/targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit pnr targets
+.PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets
 
 # Units whose mutants run in CI. A unit joins in the landing where its own tests first pass. The flow sequencer and
 # the soft assembler wait for their open survivors, M006 and M025, which the known issues list.
@@ -29,6 +29,7 @@ help:
 	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
 	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
+	@echo "make timing-doc   write the results of the last make synth into doc/timing.rst"
 	@echo "make pnr          lay out every unit at CIRC 64, prove it, and run the top's netlist (not in CI)"
 	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
 	@echo "make clean        remove build/"
@@ -66,6 +67,11 @@ mutants:
 synth: synth-full
 
 synth-unit: synth-one
+
+# the measured part of doc/timing.rst, from the last make synth
+timing-doc:
+	@cd $(ROOT) && $(PYTHON) syn/timing_doc.py --run $(BUILD)/synth/$(TOP) --params $(SYNTH_PARAMS) --sdc syn/erf.sdc \
+	  --doc doc/timing.rst
 
 coverage: coverage-report
 
