@@ -50,11 +50,15 @@ Targets
    * - ``make synth-unit UNIT=module``
      - the same for one module, with ``PARAMS="NAME=VALUE ..."`` and, for a module that ``rtl/erf.f`` does not
        list yet, ``LIST="file lists"``
+   * - ``make timing-doc``
+     - rewrites the results in ``doc/timing.rst`` from the reports of the last ``make synth``
+   * - ``make pnr``
+     - synthesizes, lays out, checks and proves every unit at ``CIRC`` 64, and runs the synthesized top at gate level
+       (see the layout document). It runs outside CI and takes about two hours on four threads.
+   * - ``make pnr-UNIT``
+     - the same for one unit module, for example ``make pnr-erf_regs``
    * - ``make clean``
      - removes ``build/``
-
-The target ``pnr`` is not built yet. It fails with a message that says so, because a
-check that did not run must never look like a pass.
 
 Use ``make -j2 test`` or more jobs to run tests in parallel. Every run writes ``build/test/NAME/seedN.log`` and a one-line
 ``seedN.result``, and the target ends with a line such as ``test: 15 passed, 0 failed``. Lint and elaboration logs are in
@@ -172,7 +176,7 @@ Synthesis
 ---------
 
 Synthesis reads the RTL with ``ERF_ASAP7_MACROS`` defined, so every array over 4,096 bits becomes macro tiles, and
-takes the macros as black boxes with the timing of their Liberty files. ``syn/asap7.mk`` names the slow-corner RVT
+takes the macros as black boxes with the timing of their Liberty files. ``syn/config.mk`` names the slow-corner RVT
 libraries, the macros and the cells we do not use, in the variables of OpenROAD-flow-scripts, and ``syn/erf.sdc``
 holds the constraints.
 
@@ -191,8 +195,8 @@ holds the constraints.
      - false path from the port until the reset trees are built
 
 Both resets are synchronous and reach most registers over one net each, which stays unbuffered until placement.
-Before placement we time data pins only, so synthesis cuts the paths from the two reset ports. Layout sets
-``ERF_TIME_RESETS=1`` once the reset trees exist, and the same SDC then times the resets like any other input.
+Before placement we time data pins only, so synthesis cuts the paths from the two reset ports. Layout takes the cut
+back once the reset trees exist, as the layout document describes.
 
 The unit modules, which the top instantiates directly, keep their hierarchy, so area and paths can be told per unit.
 A run writes its reports to ``build/synth/<module>`` (``make synth-unit`` adds the parameters to the name).

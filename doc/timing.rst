@@ -12,6 +12,11 @@ estimate always lands a few picoseconds above zero when it is met. The slack per
 with ideal clocks and wires by fan-out before any buffering. It is pessimistic on nets of high fanout, and we use it
 to find paths that would be hard to close in layout.
 
+After a run of ``make synth``, ``make timing-doc`` rewrites the results and the list of timing exceptions below from
+that run's reports and from the SDC, so every figure in them comes from one run. The paths we fixed are kept by hand.
+
+.. begin generated part
+
 Results
 -------
 
@@ -126,6 +131,8 @@ The 279 macros are 129 ``fakeregfile_128x64``, 107 ``fakeregfile_32x46``, 14 ``f
 ``fakeram_32x46``, 9 ``fakeram_64x20`` and 8 ``fakeram7_128x64``. The design holds 104,709 registers. The layout
 estimate meets the 2,222 ps clock with 9 ps to spare, and the latest path it sees runs from the step engine's
 command register into the read issuer's context selection.
+
+.. end generated part
 
 Paths we fixed
 --------------
