@@ -165,7 +165,9 @@ def main():
                           ("finish__design__instance__count__macros", "macros"),
                           ("finish__design__instance__area", "area"),
                           ("finish__design__instance__utilization", "utilization"),
-                          ("finish__design__die__area", "die_area")):
+                          ("finish__design__die__area", "die_area"),
+                          ("finish__timing__drv__max_slew", "slew_violations"),
+                          ("finish__timing__drv__max_cap", "cap_violations")):
             if key not in metrics:
                 raise Failure(f"6_report.json has no {key}")
             summary[name] = metrics[key]
