@@ -47,6 +47,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The decoder's 64 macros are narrow and carry their pins on M4 along one long side. With a 2 um halo the placer
+# stands them 2 um apart, and detailed routing ends with thousands of M4 spacing violations in those channels. The
+# wider halo opens the channels, and the lower utilization gives the die the room the halos take.
+ifeq ($(DESIGN_NAME),erf_ldpc_dec)
+export MACRO_PLACE_HALO = 5 5
+export CORE_UTILIZATION = 30
+endif
 export TNS_END_PERCENT = 100
 export NUM_CORES ?= 4
 
