@@ -48,11 +48,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The macros of the decoder (64) and the flow sequencer (22) are narrow and carry their pins on M4 along one long
-# side. With a 2 um halo the placer stands them 2 um apart, and detailed routing ends with hundreds to thousands of M4
-# spacing violations in those channels. The wider halo opens the channels, and the lower utilization gives the die
-# the room the halos take.
-ifneq ($(filter $(DESIGN_NAME),erf_ldpc_dec erf_flow_seq),)
+# The decoder's 64 macros are narrow and carry their pins on M4 along one long side. With a 2 um halo the placer
+# stands them 2 um apart, and detailed routing ends with thousands of M4 spacing violations in those channels. The
+# wider halo opens the channels, and the lower utilization gives the die the room the halos take. This roughly halves
+# the violations but does not clear them. The same settings made the flow sequencer worse, so it keeps the default.
+ifeq ($(DESIGN_NAME),erf_ldpc_dec)
 export MACRO_PLACE_HALO = 5 5
 export CORE_UTILIZATION = 30
 endif
