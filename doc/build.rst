@@ -54,7 +54,7 @@ Targets
      - rewrites the results in ``doc/timing.rst`` from the reports of the last ``make synth``
    * - ``make pnr``
      - synthesizes, lays out, checks and proves every unit at ``CIRC`` 64, and runs the synthesized top at gate level
-       (see the layout document). It runs outside CI and takes about two hours on four threads.
+       (see the layout document). It runs outside CI and took about an hour on four threads.
    * - ``make pnr-UNIT``
      - the same for one unit module, for example ``make pnr-erf_regs``
    * - ``make clean``

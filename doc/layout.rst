@@ -164,3 +164,226 @@ a register left out of reset.
 The top-level test is ``hard_offset_set`` on seed 1 at ``CONTEXTS`` 32 and ``STRIPE_MAX`` 31: four jobs go from the
 job queue through hard retries and decodes to completion and DRAM writes, checked by the scoreboard against the
 reference model.
+
+Results
+-------
+
+Measured by ``make pnr-UNIT`` for each unit (and ``pnr-layout-UNIT`` for the second attempts below) and by
+``pnr-synth-top``, ``pnr-gate-reset`` and ``pnr-gate-test``, on the RTL as it stood when the layout flow was added. Cells are the placed standard cells with the tap cells and the
+buffers of the repairs, without fill. Slacks are in ps, after extraction of the routed design. Layout and proof
+times are wall-clock seconds on four threads of a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - RAM macros
+     - area (um\ :sup:`2`)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - open nets
+     - layout (s)
+     - equivalence (s)
+   * - ``erf_regs``
+     - 2,264
+     - 0
+     - 252
+     - 665
+     - 22
+     - 746
+     - 22
+     - 0
+     - 0
+     - 65
+     - equal (4)
+   * - ``erf_intake``
+     - 3,947
+     - 0
+     - 478
+     - 757
+     - 27
+     - 801
+     - 14
+     - 0
+     - 0
+     - 77
+     - equal (6)
+   * - ``erf_cpl``
+     - 4,007
+     - 6
+     - 852
+     - 374
+     - 26
+     - 652
+     - 4
+     - 0
+     - 0
+     - 130
+     - equal (6)
+   * - ``erf_axi_wr``
+     - 4,066
+     - 0
+     - 495
+     - 639
+     - 20
+     - 738
+     - 11
+     - 0
+     - 0
+     - 118
+     - equal (5)
+   * - ``erf_obuf``
+     - 4,300
+     - 4
+     - 1,960
+     - 592
+     - 33
+     - 720
+     - 14
+     - 0
+     - 0
+     - 117
+     - equal (4)
+   * - ``erf_stats``
+     - 8,729
+     - 0
+     - 1,109
+     - 379
+     - 31
+     - 708
+     - 12
+     - 0
+     - 0
+     - 136
+     - equal (13)
+   * - ``erf_thr_cal``
+     - 27,202
+     - 6
+     - 3,915
+     - 449
+     - 33
+     - 1,016
+     - 3
+     - 0
+     - 0
+     - 183
+     - equal (15)
+   * - ``erf_soft_asm``
+     - 36,903
+     - 12
+     - 22,873
+     - 669
+     - 60
+     - 1,086
+     - 17
+     - 0
+     - 0
+     - 217
+     - equal (28)
+   * - ``erf_llr_map``
+     - 40,944
+     - 2
+     - 6,228
+     - 702
+     - 44
+     - 1,148
+     - 9
+     - 0
+     - 0
+     - 146
+     - equal (23)
+   * - ``erf_read_issue``
+     - 38,453
+     - 0
+     - 5,109
+     - 214
+     - 43
+     - 557
+     - 10
+     - 0
+     - 0
+     - 118
+     - equal (12)
+   * - ``erf_raid``
+     - 60,490
+     - 4
+     - 9,481
+     - 280
+     - 35
+     - 582
+     - 4
+     - 0
+     - 0
+     - 216
+     - equal (46)
+   * - ``erf_ldpc_dec``
+     - 120,312 (after global route)
+     - 64
+     -
+     - 122 (global route)
+     - 0 (global route)
+     -
+     -
+     - 2,603
+     - not counted
+     - 557
+     - not run
+   * - ``erf_flow_seq``
+     - 154,905 (after global route)
+     - 22
+     -
+     - 85 (global route)
+     - 4 (global route)
+     -
+     -
+     - 919
+     - 0
+     - 702
+     - not run
+
+Eleven of the 13 units pass every check: all nets routed, no DRC violation, no negative slack at either corner, every
+port with its four delays, no exception left, and the routed netlist proved equal to the RTL. None of them has a slew
+or capacitance violation. The tightest figures are the hold slacks at the fast corner (3 ps in ``erf_thr_cal``, 4 ps
+in ``erf_cpl`` and ``erf_raid``) and the setup slack of ``erf_read_issue`` at the slow corner (214 ps).
+
+The decoder and the flow sequencer do not close, each after two attempts. Both meet timing after global routing, but
+detailed routing leaves spacing violations and shorts on M4 in the narrow channels between their RAM macros, whose
+pins sit on M4 along one long side. The router reports the places as pins or wires hemmed in by obstructions or
+supply wires, so the next step is a power grid that keeps its straps clear of the macro pins, rather than more room
+alone. The decoder stops at the flow's check for unrouted nets, so its open nets were not counted. The rows above give
+the better attempt of each. The slack after global routing is the worst
+over both corners, because the sign-off timing runs only on a routed design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - attempt
+     - settings
+     - result
+   * - ``erf_ldpc_dec``
+     - 1
+     - halo 2 um, utilization 40 %
+     - 4,699 violations after 7 rounds, unrouted nets, so the flow stopped in detailed routing
+   * - ``erf_ldpc_dec``
+     - 2
+     - halo 5 um, utilization 30 % (now in ``syn/config.mk``)
+     - 2,603 violations after 6 rounds, unrouted nets, stopped in detailed routing
+   * - ``erf_flow_seq``
+     - 1
+     - halo 2 um, utilization 40 % (the defaults)
+     - 919 violations after 8 rounds, then extraction refused the design (6 shorts)
+   * - ``erf_flow_seq``
+     - 2
+     - halo 5 um, utilization 30 %
+     - 1,328 violations after 7 rounds, extraction refused the design (71 shorts)
+
+Neither unit has been proved equal to its RTL after layout, because neither produced a routed netlist that passed.
+
+At gate level the netlist of ``erf_top`` (350,185 cells) passed both tests. The reset test checked 2,010 samples of
+the control outputs with no unknown value and ran in about 4 s. The top-level test ran four jobs to completion with
+2,251 checks and no error, in about 3 minutes.

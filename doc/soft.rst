@@ -248,4 +248,5 @@ the assembler covers fold orders, neighbor and extending steps, short, stale and
 reads beside folding and a reset in mid-packet. The one for the mapper covers the tables and their holes, the defect
 bitmaps, mapping, the tally and its saturation. These testbenches are not part of the repository, and the top-level tests
 written from the specification are separate. Synthesis of each unit alone for the ASAP7 slow corner meets the 2.22 ns clock on its layout
-estimate at ``CIRC`` 64 and 256. Place and route has not been run.
+estimate at ``CIRC`` 64 and 256. Both units also close layout at ``CIRC`` 64 at the slow and the fast corner
+(``make pnr-erf_soft_asm`` and ``make pnr-erf_llr_map``), as the layout document shows.

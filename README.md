@@ -59,8 +59,11 @@ Python.
   block reset. APB registers with PSLVERR on refused accesses, statistics counters, and a C register header in
   `sw/erf_regs.h`.
 
-Place and route is not built yet. [doc/known_issues.rst](doc/known_issues.rst) lists it with the missed recovery
-target and everything else that is open.
+Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
+350,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
+from the one `syn/config.mk` and `syn/erf.sdc`, and [doc/layout.rst](doc/layout.rst) describes the flow and its
+results. [doc/known_issues.rst](doc/known_issues.rst) lists the missed recovery target and everything else that is
+open.
 
 ## Building and testing
 
@@ -84,6 +87,7 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | [doc/known_issues.rst](doc/known_issues.rst) | open items, missed targets and failing tests |
 | doc/flow.rst, io.rst, soft.rst, cal.rst, ldpc.rst, raid.rst, bus.rst | unit designs |
 | [doc/timing.rst](doc/timing.rst) | synthesis figures and the paths fixed |
+| [doc/layout.rst](doc/layout.rst) | unit-by-unit layout, its sign-off checks and results, gate-level runs |
 | [dv/README.rst](dv/README.rst) | testbench, models and test plan |
 | [model/README.rst](model/README.rst) | reference model |
 
@@ -100,6 +104,9 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | full-size synthesis, ASAP7 slow corner | 543,315 cells, 170,349 um2, 297 RAM macros | | `make synth` |
 | clock, layout estimate of synthesis | 450 MHz met by 16 ps | 450 MHz | `make synth` |
 | clock, ideal wires before repair | worst endpoint -125 ps (deadline register) | no negative slack | `make synth` |
+| place and route at CIRC 64, unit by unit | 11 of 13 units signed off at both corners; the decoder and the flow sequencer leave 2,603 and 919 router DRC violations | every net routed, no DRC violation, no negative slack | `make pnr` |
+| routed netlists proved equal to the RTL | 11 of 13 units, the two that did not route have no netlist to prove | every unit | `make pnr` |
+| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
-other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. Place and route has not been run.
+other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31.
