@@ -138,6 +138,8 @@ def main():
     parser.add_argument("--doc", required=True)
     args = parser.parse_args()
 
+    if not os.path.isfile(os.path.join(args.run, "summary.txt")):
+        sys.exit(f"timing-doc: {args.run} holds no synthesis summary, so run make synth first")
     units, facts = read_summary(os.path.join(args.run, "summary.txt"))
     path = latest_path(os.path.join(args.run, "estimate.txt"))
     exceptions = sdc_exceptions(args.sdc)
