@@ -1,4 +1,4 @@
-# Commands of Poppy, gatesyn (lint), Verilator and slang for the Suhl-ERF Makefile
+# Commands of Poppy, gatesyn, laypnr, eqcheck, Verilator and slang for the Suhl-ERF Makefile
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 BUILD := $(ROOT)/build
