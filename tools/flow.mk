@@ -349,8 +349,10 @@ define pnr_unit_rules
 pnr-synth-$(1):
 	$$(call run_synth,$(call unit_dir,$(1))/synth,$(1),$(RTL_LIST),$(PNR_PARAMS_$(1)),$(call unit_dir,$(1))/synth/stages)
 
+# A new layout drops the report and proof of the last one, so the table never pairs them with it.
 pnr-layout-$(1):
-	@rm -rf $(call unit_dir,$(1))/flow && mkdir -p $(call unit_dir,$(1))/flow
+	@rm -rf $(call unit_dir,$(1))/flow $(call unit_dir,$(1))/eq $(call unit_dir,$(1))/report.json \
+	  $(call unit_dir,$(1))/report.txt && mkdir -p $(call unit_dir,$(1))/flow
 	@echo "pnr: laying out $(1) in $(call unit_dir,$(1))/flow"
 	@start=$$$$(date +%s); status=0; $(call FLOW_MAKE,$(1)) > $(call unit_dir,$(1))/layout.log 2>&1 || status=$$$$?; \
 	  echo "layout exit $$$$status after $$$$(( $$$$(date +%s) - start )) s" > $(call unit_dir,$(1))/layout.status; \
