@@ -343,7 +343,7 @@ times are wall-clock seconds on four threads of a shared machine.
      - 919
      - 0
      - 702
-     - not run
+     - equal (133)
 
 Eleven of the 13 units pass every check: all nets routed, no DRC violation, no negative slack at either corner, every
 port with its four delays, no exception left, and the routed netlist proved equal to the RTL. None of them has a slew
@@ -382,7 +382,9 @@ over both corners, because the sign-off timing runs only on a routed design.
      - halo 5 um, utilization 30 %
      - 1,328 violations after 7 rounds, extraction refused the design (71 shorts)
 
-Neither unit has been proved equal to its RTL after layout, because neither produced a routed netlist that passed.
+The routed netlist of the flow sequencer's first attempt, written before extraction stopped, was proved equal to its
+RTL in 133 s. That proof says nothing about the spacing violations. The decoder wrote no routed netlist, so it has
+no proof.
 
 At gate level the netlist of ``erf_top`` (350,185 cells) passed both tests. The reset test checked 2,010 samples of
 the control outputs with no unknown value and ran in about 4 s. The top-level test ran four jobs to completion with

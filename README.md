@@ -105,7 +105,7 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | clock, layout estimate of synthesis | 450 MHz met by 16 ps | 450 MHz | `make synth` |
 | clock, ideal wires before repair | worst endpoint -125 ps (deadline register) | no negative slack | `make synth` |
 | place and route at CIRC 64, unit by unit | 11 of 13 units signed off at both corners; the decoder and the flow sequencer leave 2,603 and 919 router DRC violations | every net routed, no DRC violation, no negative slack | `make pnr` |
-| routed netlists proved equal to the RTL | 11 of 13 units, the two that did not route have no netlist to prove | every unit | `make pnr` |
+| routed netlists proved equal to the RTL | 12 of 13 units (the flow sequencer's netlist still has its DRC violations, and the decoder wrote none) | every unit | `make pnr` |
 | synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
