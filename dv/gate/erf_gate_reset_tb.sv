@@ -92,6 +92,33 @@ module erf_gate_reset_tb;
 
   int errors = 0;
   int known_checks = 0;
+  int reads_done = 0;
+
+  // APB read from the cycle after reset, with the expected word
+  task automatic apb_read(logic [15:0] address, logic [31:0] expected, string name);
+    int wait_cycles = 0;
+    s_apb_psel = 1'b1;
+    s_apb_paddr = address;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    do begin
+      @(posedge clk);
+      #0.1;
+      wait_cycles++;
+    end while (s_apb_pready !== 1'b1 && wait_cycles < 100);
+    if (s_apb_pready !== 1'b1) begin
+      errors++;
+      $display("[tb] read of %s: no PREADY in 100 cycles", name);
+    end else if (s_apb_pslverr !== 1'b0 || s_apb_prdata !== expected) begin
+      errors++;
+      $display("[tb] read of %s: 0x%08h with PSLVERR %b, expected 0x%08h", name, s_apb_prdata, s_apb_pslverr,
+               expected);
+    end
+    reads_done++;
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+  endtask
 
   task automatic check_known(string phase, int cycle);
     for (int i = 0; i < CONTROLS; i++) begin
@@ -108,8 +135,9 @@ module erf_gate_reset_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5;
     check_known("reset", RESET_CYCLES);
-    if (s_job_tready !== 1'b0 || m_cpl_tvalid !== 1'b0 || m_rd_tvalid !== 1'b0 || s_rdat_tready !== 1'b0 ||
-        m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || irq !== 1'b0) begin
+    if (s_apb_pready !== 1'b0 || s_job_tready !== 1'b0 || m_cpl_tvalid !== 1'b0 || m_rd_tvalid !== 1'b0 ||
+        s_rdat_tready !== 1'b0 || m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_bready !== 1'b0 ||
+        irq !== 1'b0) begin
       errors++;
       $display("[tb] a valid, ready or irq output is not low in reset: %b", controls);
     end
@@ -117,18 +145,27 @@ module erf_gate_reset_tb;
     rst = 1'b0;
     rst_por = 1'b0;
 
-    for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
-      @(posedge clk);
-      #0.5;
-      check_known("after reset", cycle);
-      if (s_rdat_tready !== 1'b1) begin
-        errors++;
-        if (errors <= 20) $display("[tb] after reset cycle %0d: s_rdat_tready is %b, not 1", cycle, s_rdat_tready);
+    fork
+      begin
+        for (int cycle = 0; cycle < CHECK_CYCLES; cycle++) begin
+          @(posedge clk);
+          #0.5;
+          check_known("after reset", cycle);
+          if (s_rdat_tready !== 1'b1) begin
+            errors++;
+            if (errors <= 20) $display("[tb] after reset cycle %0d: s_rdat_tready is %b, not 1", cycle, s_rdat_tready);
+          end
+        end
       end
-    end
+      begin
+        apb_read(16'h0000, 32'h4552_4601, "ID");
+        apb_read(16'h0010, 32'h0000_0001, "STATUS");
+      end
+    join
 
-    $display("[tb] %0d control output samples checked, %0d errors", known_checks, errors);
-    if (errors == 0 && known_checks == CONTROLS * (CHECK_CYCLES + 1)) $display("TEST PASSED");
+    $display("[tb] %0d control output samples checked, %0d register reads, %0d errors", known_checks, reads_done,
+             errors);
+    if (errors == 0 && known_checks == CONTROLS * (CHECK_CYCLES + 1) && reads_done == 2) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
       $error("TEST FAILED");
