@@ -56,6 +56,7 @@ ifeq ($(DESIGN_NAME),erf_ldpc_dec)
 export MACRO_PLACE_HALO = 5 5
 export CORE_UTILIZATION = 30
 endif
+
 export TNS_END_PERCENT = 100
 export NUM_CORES ?= 4
 
