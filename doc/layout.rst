@@ -81,13 +81,13 @@ through ``SYNTH_NETLIST_FILES`` and does not synthesize again.
      - the 18 fakeram and fakeregfile shapes that the RAM wrappers can pick
      -
    * - ``MACRO_PLACE_HALO``
-     - ``2 2``
-     - the halo that the RAM wrappers count when they choose a macro shape
+     - ``2 2``, for the decoder ``5 5``
+     - the halo that the RAM wrappers count when they choose a macro shape, widened for the decoder's dense macros
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - the platform has no GDS for the macros
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
-     - 40, 0.60
+     - 40 (for the decoder 30), 0.60
      -
    * - ``TNS_END_PERCENT``
      - 100
