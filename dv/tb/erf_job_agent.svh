@@ -40,6 +40,9 @@ class erf_job;
   bit check_desc;
   bit [63:0] got_record[4];
   int member_outstanding;  // stripe member reads issued and not yet answered
+  int member_answered;
+  longint member_cycles;  // issue to last beat, summed over answered member reads
+  longint first_member_cycle = -1;
   // the model's decoder activity for the statistics counters, exp_decodes -1 when unknown
   int exp_decodes = -1;
   int exp_iterations;
@@ -113,6 +116,7 @@ class erf_job_agent;
   int gap_percent = 20;
   int sent;
   bit busy;
+  realtime event_time = -1.0;  // time of the last clocking event
 
   function new(virtual erf_axis_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
     this.vif = vif;
@@ -122,30 +126,44 @@ class erf_job_agent;
   endfunction
 
   function void idle();
-    vif.tvalid <= 1'b0;
-    vif.tlast  <= 1'b0;
-    vif.tdata  <= '0;
-    vif.tuser  <= '0;
+    vif.source_cb.tvalid <= 1'b0;
+    vif.source_cb.tlast  <= 1'b0;
+    vif.source_cb.tdata  <= '0;
+    vif.source_cb.tuser  <= '0;
   endfunction
 
+  // Every drive and sample goes through the clocking block, so a job may be queued at any time. A drive lands at the
+  // next clocking event, or at once in a time step whose event has passed, and the agent aligns to the event first
+  // unless it knows the event has passed. A caller woken by the same clock edge may run before that event, and
+  // without the alignment it would see the event of its own edge as the acceptance. rst and the cycle count are read
+  // as sampled at the edge, because the simulator may already have updated them.
   task run();
     erf_job job;
-    idle();
+    vif.tvalid = 1'b0;
+    vif.tlast  = 1'b0;
+    vif.tdata  = '0;
+    vif.tuser  = '0;
+    fork
+      forever begin
+        @(vif.source_cb);
+        event_time = $realtime;
+      end
+    join_none
     forever begin
       queue.get(job);
       busy = 1;
+      if (event_time != $realtime) @(vif.source_cb);
       for (int i = 0; i < job.beats.size(); i++) begin
         bit done;
-        while (rng.chance(gap_percent)) @(posedge vif.clk);
-        vif.tvalid <= 1'b1;
-        vif.tdata  <= job.beats[i];
-        vif.tlast  <= job.lasts[i];
+        while (rng.chance(gap_percent)) @(vif.source_cb);
+        vif.source_cb.tvalid <= 1'b1;
+        vif.source_cb.tdata  <= job.beats[i];
+        vif.source_cb.tlast  <= job.lasts[i];
         done = 0;
         while (!done) begin
-          @(negedge vif.clk);
-          done = vif.tready === 1'b1 && !ctl.rst;
-          if (done && i == job.end_beat) job.accept_cycle = ctl.cycle;
-          @(posedge vif.clk);
+          @(vif.source_cb);
+          done = vif.source_cb.tready === 1'b1 && !$sampled(ctl.rst);
+          if (done && i == job.end_beat) job.accept_cycle = $sampled(ctl.cycle);
         end
         idle();
       end

@@ -27,6 +27,12 @@ interface erf_axis_if #(
   logic              tlast;
   logic [DATA_W-1:0] tdata;
   logic [USER_W-1:0] tuser;
+
+  // source side, for agents that may be started at any time
+  clocking source_cb @(posedge clk);
+    input tready;
+    output tvalid, tlast, tdata, tuser;
+  endclocking
 endinterface
 
 interface erf_axi_wr_if (
