@@ -101,3 +101,9 @@ top-cases:
 
 $(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
 
+
+# open gaps: shared-tag abort, jobs queued on a falling edge, resets in traffic, a rebuild under full load
+$(eval $(call top_test,top_abort_shared_tag,TEST=abort_shared_tag CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_job_falling_edge,TEST=job_falling_edge CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_reset_traffic,TEST=reset_traffic CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_raid_full_load,TEST=raid_full_load CASE_DIR=$(TOP_CASES)/raid_full_load $(RAID_LAT),1 2,STRIPE_MAX=31))

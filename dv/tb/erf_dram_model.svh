@@ -48,6 +48,15 @@ class erf_dram_model;
     epoch++;
   endfunction
 
+  // With the power-on reset the fabric restarts too, so nothing is owed any more.
+  function void power_on_reset();
+    epoch++;
+    open_bursts.delete();
+    b_due.delete();
+    b_resp.delete();
+    b_epoch.delete();
+  endfunction
+
   function int page_bytes();
     return 16 * z;
   endfunction

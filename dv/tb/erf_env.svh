@@ -87,7 +87,10 @@ class erf_env;
     seq.block_reset();
     dram.block_reset();
     sb.block_reset();
-    if (por) seq.pending.delete();
+    if (por) begin
+      seq.pending.delete();
+      dram.power_on_reset();
+    end
     cycles(length - 1);
     ctl.rst <= 1'b0;
     ctl.rst_por <= 1'b0;

@@ -5,7 +5,7 @@ class erf_scoreboard;
   erf_dram_model        dram;
   int                   z;
   int                   contexts;
-  erf_job               jobs[bit                [15:0]];
+  erf_job               jobs[bit                [15:0]][$];  // every job of a tag, in submission order
   erf_job               order              [$];
   int                   records;
   int                   unexpected_records;
@@ -28,10 +28,36 @@ class erf_scoreboard;
   endfunction
 
   function void add_job(erf_job job);
-    if (jobs.exists(job.tag)) erf_log::error($sformatf("test reuses job tag 0x%04h", job.tag));
     job.index = order.size();
-    jobs[job.tag] = job;
+    jobs[job.tag].push_back(job);
     order.push_back(job);
+  endfunction
+
+  // Several running jobs may share a tag. A record belongs to the one whose acceptance its latency field points at,
+  // since no two jobs are accepted in the same cycle. Without such a job the first one still owed a record takes it,
+  // so that the checks below report the difference.
+  function erf_job job_of_record(erf_cpl_record rec);
+    bit [15:0] tag = rec.beats[0][15:0];
+    longint accepted = rec.first_valid_cycle - longint'(rec.beats[1][31:0]);
+    erf_job owed = null;
+    if (!jobs.exists(tag)) return null;
+    foreach (jobs[tag][i]) begin
+      erf_job job = jobs[tag][i];
+      if (job.completions == 0 && job.accept_cycle >= 0 && job.accept_cycle == accepted) return job;
+      if (owed == null && job.completions == 0 && job.expect_kind != ERF_EXPECT_NONE) owed = job;
+    end
+    if (owed != null) return owed;
+    return jobs[tag][jobs[tag].size()-1];
+  endfunction
+
+  // running jobs of one tag, those an abort of the tag hits
+  function void running_with_tag(bit [15:0] tag, ref erf_job running[$]);
+    running.delete();
+    if (!jobs.exists(tag)) return;
+    foreach (jobs[tag][i]) begin
+      erf_job job = jobs[tag][i];
+      if (job.accept_cycle >= 0 && job.completions == 0 && job.expect_kind != ERF_EXPECT_NONE) running.push_back(job);
+    end
   endfunction
 
   function void stat_clear();
@@ -150,6 +176,7 @@ class erf_scoreboard;
   function void member_issued(erf_job job);
     int reading = 0;
     job.member_outstanding++;
+    if (job.first_member_cycle < 0) job.first_member_cycle = ctl.cycle;
     erf_log::check(job.member_outstanding <= 2, $sformatf(
                    "job 0x%04h has %0d member reads outstanding, a rebuild has two landing buffers", job.tag,
                    job.member_outstanding));
@@ -193,7 +220,11 @@ class erf_scoreboard;
   endfunction
 
   function void read_answered(erf_read read);
-    if (read.job != null && read.member) read.job.member_outstanding--;
+    if (read.job != null && read.member) begin
+      read.job.member_outstanding--;
+      read.job.member_answered++;
+      read.job.member_cycles += ctl.cycle - read.issue_cycle;
+    end
     if (read.job != null && read.epoch >= 0) begin
       read.job.responses_seen++;
       read.job.last_response_cycle = ctl.cycle;
@@ -244,8 +275,9 @@ class erf_scoreboard;
     int latency = int'(rec.beats[1][31:0]);
     erf_job job;
     records++;
-    count_record(rec, jobs.exists(tag) ? jobs[tag] : null);
-    if (!jobs.exists(tag)) begin
+    job = job_of_record(rec);
+    count_record(rec, job);
+    if (job == null) begin
       unexpected_records++;
       erf_log::error($sformatf(
                      "completion for unknown tag 0x%04h: %016h %016h %016h %016h",
@@ -257,7 +289,6 @@ class erf_scoreboard;
                      ));
       return;
     end
-    job = jobs[tag];
     job.completions++;
     job.got_record = rec.beats;
     job.first_valid_cycle = rec.first_valid_cycle;
