@@ -24,6 +24,8 @@ class erf_case;
   int                  submitted;
   int                  limit;  // cycles any one wait of the case may take
   bit                  loaded;
+  bit                  paused;  // a test holds back the next job, for a reset
+  bit                  member_pages;  // a job also waits for a rebuild that may read its page as a member
 
   function new(erf_env env, string dir);
     this.env = env;
@@ -332,13 +334,19 @@ class erf_case;
           && (other.block() == job.block() || other.ptype() == job.ptype()))
         return 1;
       if (other.dram_addr() == job.dram_addr()) return 1;
+      if (member_pages && env.sb.stripes != null && other.plane() == job.plane() && other.block() == job.block()
+          && other.wl() == job.wl() && other.ptype() == job.ptype()
+          && (env.sb.stripes.is_member(other.chan(), other.die(), job.chan(), job.die())
+              || env.sb.stripes.is_member(job.chan(), job.die(), other.chan(), other.die())))
+        return 1;
     end
     return 0;
   endfunction
 
   function int completed_of_first(int count);
     int done = 0;
-    for (int i = 0; i < count && i < case_jobs.size(); i++) if (case_jobs[i].completions != 0) done++;
+    for (int i = 0; i < count && i < case_jobs.size(); i++)
+    if (case_jobs[i].completions != 0 || case_jobs[i].expect_kind == ERF_EXPECT_NONE) done++;
     return done;
   endfunction
 
@@ -391,6 +399,7 @@ class erf_case;
             erf_log::error($sformatf("job 0x%04h still waits for an earlier job after %0d cycles", item.job.tag,
                                      limit));
         end
+        while (paused) @(posedge env.ctl.clk);
         env.submit(item.job);
         submitted++;
       end else if (serial) begin

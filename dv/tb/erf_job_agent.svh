@@ -3,7 +3,8 @@
 typedef enum int {
   ERF_EXPECT_RECORD,   // every field from the model
   ERF_EXPECT_OUTCOME,  // outcome and reason only (timing-dependent jobs)
-  ERF_EXPECT_NONE      // lost in a reset, no record may arrive
+  ERF_EXPECT_NONE,     // lost in a reset, no record may arrive
+  ERF_EXPECT_RECORD_OR_STOP  // the model's record, or one of the stop outcomes in outcome_mask
 } erf_expect_e;
 
 class erf_job;
@@ -26,7 +27,7 @@ class erf_job;
   bit have_record;
   bit [63:0] exp_record[4];
   bit [63:0] exp_mask[4] = '{default: '1};  // record bits compared
-  bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME
+  bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME and ERF_EXPECT_RECORD_OR_STOP
   bit check_reason;
   bit [3:0] exp_reason;
   bit have_page;

@@ -340,7 +340,11 @@ class erf_scoreboard;
                      ));
 
     // model expectations
-    if (job.expect_kind == ERF_EXPECT_RECORD) begin
+    if (job.expect_kind == ERF_EXPECT_RECORD_OR_STOP && (outcome == 3'd5 || outcome == 3'd6)) begin
+      erf_log::check(job.outcome_mask[outcome], $sformatf(
+                     "job 0x%04h outcome %0d, but it was neither aborted nor given a short deadline", tag, outcome));
+      erf_log::check(reason == 4'd0, $sformatf("job 0x%04h stopped with reason %0d", tag, reason));
+    end else if (job.expect_kind == ERF_EXPECT_RECORD || job.expect_kind == ERF_EXPECT_RECORD_OR_STOP) begin
       string diff;
       if (!job.have_record) begin
         erf_log::error($sformatf("job 0x%04h has no model record", tag));

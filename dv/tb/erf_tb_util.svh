@@ -6,6 +6,10 @@ class erf_rng;
   longint unsigned state;
 
   function new(longint unsigned seed);
+    reseed(seed);
+  endfunction
+
+  function void reseed(longint unsigned seed);
     state = seed ^ 64'h9E37_79B9_7F4A_7C15;
     if (state == 0) state = 1;
     void'(next());

@@ -26,11 +26,13 @@ class erf_tests;
       "dr10_ten_iterations": ten_iterations();
       "soft_step_limits": soft_step_limits();
       "abort_shared_tag", "job_falling_edge", "reset_traffic", "raid_full_load": gaps(name);
+      "random_traffic": random_traffic();
       default: erf_log::error($sformatf("unknown test %s", name));
     endcase
   endtask
 
   `include "erf_tests_gaps.svh"
+  `include "erf_tests_random.svh"
 
   erf_case base;
   int next_tag = 16'h1000;

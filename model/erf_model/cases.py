@@ -176,8 +176,119 @@ def _check_expectations(name, results, expect):
         raise AssertionError(f"{name}: {len(results)} completions, case expects {len(expect)}")
 
 
+# Programs of the random case. Dead dies and packet faults meet only the hard retry of step 0 (programs 0, 4 and
+# 6), which has one read, because the reads a longer step issues after an abnormal response depend on timing.
+RANDOM_PROGRAMS = {
+    "0": [{"op": "hard", "fail": 1, "iter": 8, "oset": 3},
+          {"op": "soft", "fail": 2, "iter": 10, "llr": 1, "reads": 3, "extend": 1, "delta": 8},
+          {"op": "calibrate", "fail": 3, "iter": 12, "llr": 7},
+          {"op": "raid", "fail": 16, "iter": 12}],
+    "1": [{"op": "sweep", "fail": 1, "mask": 3, "sweep_step": 6},
+          {"op": "hard", "fail": 2, "iter": 12, "adaptive": 1},
+          {"op": "soft", "fail": 3, "iter": 12, "llr": 2, "reads": 5, "delta": 8},
+          {"op": "raid", "fail": 16, "iter": 12}],
+    "2": [{"op": "neighbor", "fail": 1},
+          {"op": "soft", "fail": 2, "iter": 10, "llr": 5, "reads": 3, "delta": 8, "neighbor": 1},
+          {"op": "soft", "fail": 3, "iter": 15, "llr": 3, "reads": 7, "delta": 8},
+          {"op": "raid", "fail": 16, "iter": 12}],
+    "3": [{"op": "raid", "fail": 16, "iter": 12}],
+    "4": [{"op": "hard", "fail": 1, "iter": 8, "oset": 3},
+          {"op": "hard", "fail": 16, "iter": 10, "oset": 4}],
+    "5": [{"op": "sweep", "fail": 1, "mask": 7, "sweep_step": 5},
+          {"op": "hard", "fail": 2, "iter": 12, "adaptive": 1},
+          {"op": "soft", "fail": 16, "iter": 12, "llr": 2, "reads": 5, "extend": 1, "delta": 8}],
+    "6": [{"op": "hard", "fail": 1, "iter": 6, "oset": 4},
+          {"op": "neighbor", "fail": 16},
+          {"op": "soft", "fail": 3, "iter": 15, "llr": 5, "reads": 7, "delta": 7, "neighbor": 1},
+          {"op": "calibrate", "fail": 16, "iter": 15, "llr": 7}],
+}
+RANDOM_LLR = {"1": [12, 4, -4, -12], "2": [14, 8, 3, -3, -8, -14], "3": [15, 10, 6, 2, -2, -6, -10, -15],
+              "4": [12, -12], "5": [6, 5, 3, 1, -1, -3, -5, -6, 10, 8, 5, 2, -2, -5, -8, -10]}
+RANDOM_OFFSETS = {"3": {"0": [-2, -22, 0, 0], "1": [-8, -18, -28, 0], "2": [-12, -32, 0, 0]},
+                  "4": {"0": [-6, -30, 0, 0], "1": [-12, -24, -36, 0], "2": [-18, -40, 0, 0]}}
+
+
+def random_case(seed, jobs=48, dead_members=False):
+    """A case drawn from one seed: three stripes of five dies and two plain dies, worn blocks, stuck bitlines under
+    defect slot 0, dead dies, packet faults, and jobs over every channel, plane and page type running every program.
+    Nothing carries state from one job to the next (no retry state, no read disturb), so a job lost in a reset or
+    stopped by an abort leaves the model's records of the others valid.
+
+    The live dies of a stripe with a dead die run programs without a RAID step. Their rebuild would meet the dead
+    member, which fails twice and ends the job while the other landing buffer's member read may or may not have been
+    issued. Plain dies have no stripe, so a RAID step there only ends the job as a bad job, and they run the same
+    programs. With dead_members the live dies of such a stripe run every program, and the rebuilds that meet the dead
+    member have read counts that the model cannot give.
+    """
+    rng = np.random.default_rng(seed)
+    channels = [int(c) for c in rng.permutation(16)]
+    stripes, dies, pages = [], [], []
+    for group in range(3):
+        members = [[channels[5 * group + k], group] for k in range(5)]
+        stripes.append({"group": group + 1, "members": members, "parity": int(rng.integers(5)),
+                        "blocks": [{"plane": group % 2, "block": 10 + group, "seed": int(seed * 100 + group),
+                                    "wordlines": 4, "programmed": 3}]})
+        dead = int(rng.integers(5)) if rng.random() < 0.8 else None
+        for position, (channel, die) in enumerate(members):
+            entry = {"channel": channel, "die": die, "blocks": [
+                {"plane": group % 2, "block": 10 + group, "pe_cycles": int(rng.integers(0, 1500)),
+                 "retention": int(rng.integers(0, 20)), "coupling": int(rng.integers(0, 9))}]}
+            if position == dead:
+                entry["dead"] = "fail" if rng.random() < 0.5 else "zero"
+            dies.append(entry)
+            for wordline in range(3 if rng.random() < 0.8 else 4):
+                pages.append((channel, die, group % 2, 10 + group, wordline, position == dead,
+                              dead is None or dead_members))
+    stuck_bitlines = sorted(int(b) for b in rng.choice(144 * 64, 60, replace=False))
+    for index, channel in enumerate(channels[15:] + channels[:1]):
+        die, plane, block = 5 + index, index % 2, 40 + index
+        stuck = [[b, int(rng.integers(2))] for b in stuck_bitlines] if index == 0 else []
+        dies.append({"channel": channel, "die": die, "blocks": [
+            {"plane": plane, "block": block, "seed": int(seed * 100 + 50 + index), "wordlines": 3, "programmed": 3,
+             "pe_cycles": int(rng.integers(1000, 7000)), "retention": int(rng.integers(10, 70)),
+             "coupling": 8, "stuck": stuck}]})
+        for wordline in range(3):
+            pages.append((channel, die, plane, block, wordline, False, False))
+
+    job_list, faults = [], []
+    for number in range(jobs):
+        channel, die, plane, block, wordline, dead, rebuildable = pages[int(rng.integers(len(pages)))]
+        if dead:
+            program = 0 if rng.random() < 0.7 else 4
+        elif rebuildable:
+            program = int(rng.choice([0, 1, 2, 3, 4, 5, 6]))
+        else:
+            program = int(rng.choice([4, 5, 6]))
+        job = {"tag": 0x4000 + 16 * seed + number, "program": program, "channel": channel, "die": die,
+               "plane": plane, "page_type": int(rng.integers(3)), "block": block, "wordline": wordline,
+               "deadline": 3000000, "budget": int(rng.choice([3, 24, 40, 63, 63, 63])), "dram": hex(0x1000000 + 0x1000 * number)}
+        if block == 40 and rng.random() < 0.7:
+            job["defect"] = 1
+        job_list.append(job)
+        if program in (0, 4, 6) and not dead and rng.random() < 0.25:
+            kind = str(rng.choice(["short", "long", "fail"]))
+            faults.append({"job": number, "read": 0, "kind": kind})
+            if kind != "fail" and rng.random() < 0.4:
+                faults.append({"job": number, "read": 1, "kind": str(rng.choice(["short", "long"]))})
+    return {
+        "description": f"Random case of seed {seed}",
+        "circ": 64,
+        "programs": RANDOM_PROGRAMS,
+        "offset_sets": RANDOM_OFFSETS,
+        "llr_tables": RANDOM_LLR,
+        "defects": {"0": stuck_bitlines},
+        "stripes": stripes,
+        "dies": dies,
+        "jobs": job_list,
+        "faults": faults,
+    }
+
+
 def run(case, out_dir, name="case"):
     """Generate the files of one case into out_dir; returns the job results in completion order."""
+    drawn = "random" in case
+    if drawn:
+        case = random_case(int(case["random"]), dead_members=bool(case.get("dead_members")))
     z = int(case.get("circ", 64))
     case = expand(case)
     os.makedirs(os.path.join(out_dir, "images"), exist_ok=True)
@@ -256,7 +367,8 @@ def run(case, out_dir, name="case"):
         json.dump([r.completion.summary() for r in results], handle, indent=1)
         handle.write("\n")
 
-    _check_expectations(name, results, case.get("expect", []))
+    if not drawn:
+        _check_expectations(name, results, case.get("expect", []))
     return results
 
 
