@@ -136,8 +136,8 @@ class erf_job_agent;
   // Every drive and sample goes through the clocking block, so a job may be queued at any time. A drive lands at the
   // next clocking event, or at once in a time step whose event has passed, and the agent aligns to the event first
   // unless it knows the event has passed. A caller woken by the same clock edge may run before that event, and
-  // without the alignment it would see the event of its own edge as the acceptance. rst and the cycle count are read
-  // as sampled at the edge, because the simulator may already have updated them.
+  // without the alignment it would see the event of its own edge as the acceptance. The ready is low throughout
+  // rst, so the sampled ready alone tells an accepted beat.
   task run();
     erf_job job;
     vif.tvalid = 1'b0;
@@ -163,8 +163,8 @@ class erf_job_agent;
         done = 0;
         while (!done) begin
           @(vif.source_cb);
-          done = vif.source_cb.tready === 1'b1 && !$sampled(ctl.rst);
-          if (done && i == job.end_beat) job.accept_cycle = $sampled(ctl.cycle);
+          done = vif.source_cb.tready === 1'b1;
+          if (done && i == job.end_beat) job.accept_cycle = vif.source_cb.cycle;
         end
         idle();
       end

@@ -28,9 +28,13 @@ interface erf_axis_if #(
   logic [DATA_W-1:0] tdata;
   logic [USER_W-1:0] tuser;
 
+  // The testbench's cycle count again, so that the clocking block can sample it with the ready
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
   // source side, for agents that may be started at any time
   clocking source_cb @(posedge clk);
-    input tready;
+    input tready, cycle;
     output tvalid, tlast, tdata, tuser;
   endclocking
 endinterface
