@@ -112,6 +112,11 @@
       end
     join
 
+    // once the late responses of stopped jobs are in, the engine is idle with nothing quarantined or guarded
+    while (env.seq.pending.size() != 0 || env.seq.sending) @(posedge env.ctl.clk);
+    env.cycles(200);
+    env.apb.read_check(16'h0010, 32'h1, 32'hFFFF, "STATUS at the end of the traffic");
+
     foreach (drawn.case_jobs[i]) begin
       erf_job job = drawn.case_jobs[i];
       if (job.completions == 0) continue;
