@@ -328,8 +328,14 @@ class Engine:
         """Start a reading step, issue its reads, and rerun it once after a short or long packet.
 
         count(rerun) is the number of reads and make_reads(rerun) builds them once the step has started. Returns the
-        responses, a final (outcome, reason), or the string "fail" for the failure target. Every read of a started
-        step is issued, and responses are looked at in read order.
+        responses, a final (outcome, reason), or the string "fail" for the failure target.
+
+        Reads are issued in order with at most CAP of the job's channel outstanding, and responses are taken in issue
+        order, so read j + CAP is issued when response j ends. The engine stops issuing at the first abnormal
+        response, which leaves reads 0 to k + CAP - 1 issued when read k is abnormal. The count is exact with CAP 1,
+        or with CAP at least the step's reads and every read issued before the first response ends, and otherwise
+        only while the responses of the channel return in issue order. CAP 0 holds the channel, which the model
+        cannot show, so it issues the whole step then.
         """
         rerun = False
         while True:
@@ -339,9 +345,16 @@ class Engine:
             state.steps += 1
             state.last_step = step
             reads = make_reads(rerun)
-            responses = [self._read(job, state, read) for read in reads]
-            abnormal = next(((read, kind, bits) for read, (kind, bits) in zip(reads, responses)
-                             if kind != "good" or read["classify"] and self._classify(bits) is not None), None)
+            window = self.regs.caps[job["channel"]] or len(reads)
+            responses = [self._read(job, state, read) for read in reads[:window]]
+            abnormal = None
+            for index, read in enumerate(reads):
+                kind, bits = responses[index]
+                if kind != "good" or read["classify"] and self._classify(bits) is not None:
+                    abnormal = read, kind, bits
+                    break
+                if index + window < len(reads):
+                    responses.append(self._read(job, state, reads[index + window]))
             if abnormal is None:
                 return [bits for _, bits in responses]
             read, kind, bits = abnormal

@@ -13,6 +13,7 @@ STEP_FIELDS = {
 STEP_USED = sum(((1 << width) - 1) << low for low, width in STEP_FIELDS.values())
 
 CTRL, TABLE_VALID = 0x008, 0x00C
+CAP, CAP_RESET = 0x040, 4
 ERASED_LIMIT, ZERO_LIMIT, SYND_LIMIT, DEC_OFFSET, FLAT_LIMIT = 0x028, 0x02C, 0x030, 0x034, 0x038
 REGISTER_RESET = {CTRL: 0, TABLE_VALID: 0, ERASED_LIMIT: 0x200, ZERO_LIMIT: 0x200, SYND_LIMIT: 0xFFFF,
                   DEC_OFFSET: 0x1, FLAT_LIMIT: 0}
@@ -106,13 +107,17 @@ class Registers:
         self.defect = np.zeros((2, 144 * z), dtype=bool)
         self.stripe_group = np.zeros(16 * 8, dtype=np.int64)
         self.stripe_member = np.zeros(GROUPS * MEMBER_SLOTS, dtype=np.int64)
+        self.caps = [CAP_RESET] * 16
 
     def write(self, address, data):
         """Apply one APB write; returns False where the write answers PSLVERR."""
         data &= 0xFFFFFFFF
         if address in READ_ONLY:
             return False
-        if address in OTHER_REGISTERS or 0x040 <= address < 0x080:
+        if CAP <= address < CAP + 16 * 4:
+            self.caps[(address - CAP) // 4] = data & 0x3F
+            return True
+        if address in OTHER_REGISTERS:
             return True
         if address in self.registers:
             if address == CTRL:

@@ -1,6 +1,6 @@
 import unittest
 
-from erf_model import calib, code, decoder, flow, nand
+from erf_model import calib, code, decoder, flow, nand, regs
 
 from .engine_cases import case, job, reads_of, run, trace_names, voltage
 
@@ -151,9 +151,15 @@ class Sweep(unittest.TestCase):
         self.assertEqual(result.completion.offsets, [0, 0, 0, 0])
 
     def test_fail_status_on_a_sense_is_a_dead_die(self):
-        (result,), _ = run(self.sweep_case(4), faults={5: "fail"})
-        completion = result.completion
-        self.assertEqual((completion.reason, completion.reads), (flow.REASON["dead_die"], 48))
+        # the engine stops issuing at the abnormal sense, with CAP reads outstanding behind it at most
+        for cap, reads in ((1, 6), (4, 9), (48, 48), (63, 48)):
+            description = self.sweep_case(4)
+            channel = description["jobs"][0]["channel"]
+            description["jobs"].insert(0, {"apb": [[regs.CAP + 4 * channel, cap]]})
+            (result,), _ = run(description, faults={5: "fail"})
+            completion = result.completion
+            self.assertEqual((completion.reason, completion.reads), (flow.REASON["dead_die"], reads), f"CAP {cap}")
+            self.assertEqual(len(result.reads), reads)
 
     def test_lower_page_sweeps_only_its_levels(self):
         (result,), _ = run(self.sweep_case(4, mask=0b1111, page_type=0))
