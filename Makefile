@@ -45,7 +45,7 @@ elab-common: $(ELAB_COMMON_TARGETS)
 
 # The known-failing tests run too, and their summary is printed without failing the target.
 test: $(ALL_RUNS) sim-model_selftest-0
-	@$(if $(KNOWN_FAILING),tools/summarize_tests.sh $(BUILD)/test "test, known failing (not counted)" \
+	@$(if $(KNOWN_FAILING),tools/summarize_tests.sh $(BUILD)/test known-failing-not-counted \
 	  $(call test_runs,$(KNOWN_FAILING)) || true)
 	@tools/summarize_tests.sh $(BUILD)/test test $(if $(TOP_TESTS),,--no-top) \
 	  $(call test_runs,$(filter-out $(KNOWN_FAILING),$(ALL_TESTS))) model_selftest/0

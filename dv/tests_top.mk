@@ -42,6 +42,7 @@ $(eval $(call top_test,top_dr7_neighbor_open_block,TEST=case CASE_DIR=$(TOP_CASE
 $(eval $(call top_test,top_dr8_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1 2,))
 $(eval $(call top_test,top_dr11_weight_limit,TEST=case CASE_DIR=$(TOP_CASES)/weight_limit,1,))
 $(eval $(call top_test,top_sweep_valleys,TEST=case CASE_DIR=$(TOP_CASES)/sweep_valleys,1,))
+$(eval $(call top_test,top_sweep_rerun,TEST=case CASE_DIR=$(TOP_CASES)/sweep_rerun,1 2,))
 $(eval $(call top_test,top_dr4_abort_phases,TEST=dr4_abort_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_dr4_deadline_phases,TEST=dr4_deadline_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CASE_DIR=$(TOP_CASES)/timing_base,1,))
@@ -100,8 +101,9 @@ $(eval $(call top_test,top_random_dead_members,TEST=random_traffic CASE_DIR=$(TO
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it. top_random_dead_members trips the flow sequencer's buffer checker on a rebuild that meets a dead member,
-# and its read counts there are not the model's.
-KNOWN_FAILING := top_random_dead_members
+# and its read counts there are not the model's. In top_sweep_rerun the engine issues one more sense after the
+# abnormal response with CAP 1.
+KNOWN_FAILING := top_random_dead_members top_sweep_rerun
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases
