@@ -96,8 +96,12 @@ $(eval $(call top_test,top_reset_traffic,TEST=reset_traffic CASE_DIR=$(TOP_CASES
 $(eval $(call top_test,top_raid_full_load,TEST=raid_full_load CASE_DIR=$(TOP_CASES)/raid_full_load $(RAID_LAT),1 2,STRIPE_MAX=31))
 
 # constrained-random traffic: the model draws each case from its seed, the simulator's seed draws the timing
-$(foreach n,1 2 3 4,$(eval $(call top_test,top_random_$(n),TEST=random_traffic CASE_DIR=$(TOP_CASES)/random_$(n),$(n),)))
-$(eval $(call top_test,top_random_dead_members,TEST=random_traffic CASE_DIR=$(TOP_CASES)/random_dead_members,1 2 3,))
+RANDOM_TRAFFIC = TEST=random_traffic CASE_DIR=$(TOP_CASES)/random_$(1)
+$(eval $(call top_test,top_random_1,$(call RANDOM_TRAFFIC,1),1,))
+$(eval $(call top_test,top_random_2,$(call RANDOM_TRAFFIC,2),2,))
+$(eval $(call top_test,top_random_3,$(call RANDOM_TRAFFIC,3),3,CONTEXTS=4))
+$(eval $(call top_test,top_random_4,$(call RANDOM_TRAFFIC,4),4,CONTEXTS=32))
+$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 2 3,))
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it. top_random_dead_members trips the flow sequencer's buffer checker on a rebuild that meets a dead member,
