@@ -140,10 +140,7 @@ class erf_job_agent;
   // rst, so the sampled ready alone tells an accepted beat.
   task run();
     erf_job job;
-    vif.tvalid = 1'b0;
-    vif.tlast  = 1'b0;
-    vif.tdata  = '0;
-    vif.tuser  = '0;
+    idle();
     fork
       forever begin
         @(vif.source_cb);
