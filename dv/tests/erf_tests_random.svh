@@ -59,6 +59,7 @@
     int aborts = 0;
     int lost = 0;
     int short_deadlines = 0;
+    int dram_errors = 0;
     int stopped = 0;
     int compared = 0;
     bit running = 1;
@@ -84,6 +85,18 @@
     if (!drawn.load()) return;
     base = drawn;
     drawn.member_pages = 1;
+    // a delivered page whose write the fabric refuses ends the job as a DRAM error, with the model's reads
+    foreach (drawn.case_jobs[i]) begin
+      erf_job job = drawn.case_jobs[i];
+      if (job.exp_record[0][18:17] == 2'b00 && env.rng.chance(10)) begin
+        env.dram.error_pages[job.dram_addr()] = env.rng.chance(50) ? 2'b10 : 2'b11;
+        job.expect_kind = ERF_EXPECT_OUTCOME;
+        job.outcome_mask = 8'h80;
+        job.check_reason = 1;
+        job.exp_reason = 4'd0;
+        dram_errors++;
+      end
+    end
     foreach (drawn.case_jobs[i]) begin
       erf_job job = drawn.case_jobs[i];
       if (job.end_beat == 2 && env.rng.chance(8)) begin
@@ -121,11 +134,11 @@
       erf_job job = drawn.case_jobs[i];
       if (job.completions == 0) continue;
       if (job.got_record[0][18:16] == 3'd5 || job.got_record[0][18:16] == 3'd6) stopped++;
-      else compared++;
+      else if (job.expect_kind == ERF_EXPECT_RECORD || job.expect_kind == ERF_EXPECT_RECORD_OR_STOP) compared++;
     end
     erf_log::check(resets == 2, $sformatf("%0d resets in traffic, expected 2", resets));
     $display("[tb] %0d jobs: %0d records compared with the model, %0d stopped, %0d lost in %0d resets",
              drawn.case_jobs.size(), compared, stopped, lost, resets);
-    $display("[tb] %0d aborts, %0d short deadlines, %0d stale responses", aborts, short_deadlines,
-             env.seq.stale_responses);
+    $display("[tb] %0d aborts, %0d short deadlines, %0d DRAM error pages, %0d stale responses", aborts, short_deadlines,
+             dram_errors, env.seq.stale_responses);
   endtask
