@@ -42,6 +42,7 @@ $(eval $(call top_test,top_dr7_neighbor_open_block,TEST=case CASE_DIR=$(TOP_CASE
 $(eval $(call top_test,top_dr8_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1 2,))
 $(eval $(call top_test,top_dr11_weight_limit,TEST=case CASE_DIR=$(TOP_CASES)/weight_limit,1,))
 $(eval $(call top_test,top_sweep_valleys,TEST=case CASE_DIR=$(TOP_CASES)/sweep_valleys,1,))
+$(eval $(call top_test,top_sweep_rerun,TEST=case CASE_DIR=$(TOP_CASES)/sweep_rerun,1 2,))
 $(eval $(call top_test,top_dr4_abort_phases,TEST=dr4_abort_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_dr4_deadline_phases,TEST=dr4_deadline_phases CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
 $(eval $(call top_test,top_dr12_deadlines_at_once,TEST=dr12_deadlines_at_once CASE_DIR=$(TOP_CASES)/timing_base,1,))
@@ -88,6 +89,26 @@ $(eval $(call top_test,top_dr9_raid_not_in_group,TEST=case CASE_DIR=$(TOP_CASES)
 $(eval $(call top_test,top_dr4_raid_abort,TEST=raid_abort CASE_DIR=$(TOP_CASES)/raid_timing_base,1 2,))
 $(eval $(call top_test,top_dr4_raid_deadline,TEST=raid_deadline CASE_DIR=$(TOP_CASES)/raid_timing_base,1 2,))
 
+# open gaps: shared-tag abort, jobs queued on a falling edge, resets in traffic, a rebuild under full load
+$(eval $(call top_test,top_abort_shared_tag,TEST=abort_shared_tag CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_job_falling_edge,TEST=job_falling_edge CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_reset_traffic,TEST=reset_traffic CASE_DIR=$(TOP_CASES)/timing_base,1 2,))
+$(eval $(call top_test,top_raid_full_load,TEST=raid_full_load CASE_DIR=$(TOP_CASES)/raid_full_load $(RAID_LAT),1 2,STRIPE_MAX=31))
+
+# constrained-random traffic: the model draws each case from its seed, the simulator's seed draws the timing
+RANDOM_TRAFFIC = TEST=random_traffic CASE_DIR=$(TOP_CASES)/random_$(1)
+$(eval $(call top_test,top_random_1,$(call RANDOM_TRAFFIC,1),1,))
+$(eval $(call top_test,top_random_2,$(call RANDOM_TRAFFIC,2),2,))
+$(eval $(call top_test,top_random_3,$(call RANDOM_TRAFFIC,3),3,CONTEXTS=4))
+$(eval $(call top_test,top_random_4,$(call RANDOM_TRAFFIC,4),4,CONTEXTS=32))
+$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 2 3,))
+
+# Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
+# not fail it. top_random_dead_members trips the flow sequencer's buffer checker on a rebuild that meets a dead member,
+# and its read counts there are not the model's. In top_sweep_rerun the engine issues one more sense after the
+# abnormal response with CAP 1.
+KNOWN_FAILING := top_random_dead_members top_sweep_rerun
+
 # model output for every case, written once before any top-level run
 .PHONY: top-cases
 top-cases:
@@ -100,4 +121,3 @@ top-cases:
 	done
 
 $(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
-

@@ -3,7 +3,8 @@
 typedef enum int {
   ERF_EXPECT_RECORD,   // every field from the model
   ERF_EXPECT_OUTCOME,  // outcome and reason only (timing-dependent jobs)
-  ERF_EXPECT_NONE      // lost in a reset, no record may arrive
+  ERF_EXPECT_NONE,     // lost in a reset, no record may arrive
+  ERF_EXPECT_RECORD_OR_STOP  // the model's record, or one of the stop outcomes in outcome_mask
 } erf_expect_e;
 
 class erf_job;
@@ -26,7 +27,7 @@ class erf_job;
   bit have_record;
   bit [63:0] exp_record[4];
   bit [63:0] exp_mask[4] = '{default: '1};  // record bits compared
-  bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME
+  bit [7:0] outcome_mask = 8'hFF;  // outcomes allowed under ERF_EXPECT_OUTCOME and ERF_EXPECT_RECORD_OR_STOP
   bit check_reason;
   bit [3:0] exp_reason;
   bit have_page;
@@ -40,6 +41,9 @@ class erf_job;
   bit check_desc;
   bit [63:0] got_record[4];
   int member_outstanding;  // stripe member reads issued and not yet answered
+  int member_answered;
+  longint member_cycles;  // issue to last beat, summed over answered member reads
+  longint first_member_cycle = -1;
   // the model's decoder activity for the statistics counters, exp_decodes -1 when unknown
   int exp_decodes = -1;
   int exp_iterations;
@@ -113,6 +117,7 @@ class erf_job_agent;
   int gap_percent = 20;
   int sent;
   bit busy;
+  realtime event_time = -1.0;  // time of the last clocking event
 
   function new(virtual erf_axis_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
     this.vif = vif;
@@ -122,30 +127,41 @@ class erf_job_agent;
   endfunction
 
   function void idle();
-    vif.tvalid <= 1'b0;
-    vif.tlast  <= 1'b0;
-    vif.tdata  <= '0;
-    vif.tuser  <= '0;
+    vif.source_cb.tvalid <= 1'b0;
+    vif.source_cb.tlast  <= 1'b0;
+    vif.source_cb.tdata  <= '0;
+    vif.source_cb.tuser  <= '0;
   endfunction
 
+  // Every drive and sample goes through the clocking block, so a job may be queued at any time. A drive lands at the
+  // next clocking event, or at once in a time step whose event has passed, and the agent aligns to the event first
+  // unless it knows the event has passed. A caller woken by the same clock edge may run before that event, and
+  // without the alignment it would see the event of its own edge as the acceptance. The ready is low throughout
+  // rst, so the sampled ready alone tells an accepted beat.
   task run();
     erf_job job;
     idle();
+    fork
+      forever begin
+        @(vif.source_cb);
+        event_time = $realtime;
+      end
+    join_none
     forever begin
       queue.get(job);
       busy = 1;
+      if (event_time != $realtime) @(vif.source_cb);
       for (int i = 0; i < job.beats.size(); i++) begin
         bit done;
-        while (rng.chance(gap_percent)) @(posedge vif.clk);
-        vif.tvalid <= 1'b1;
-        vif.tdata  <= job.beats[i];
-        vif.tlast  <= job.lasts[i];
+        while (rng.chance(gap_percent)) @(vif.source_cb);
+        vif.source_cb.tvalid <= 1'b1;
+        vif.source_cb.tdata  <= job.beats[i];
+        vif.source_cb.tlast  <= job.lasts[i];
         done = 0;
         while (!done) begin
-          @(negedge vif.clk);
-          done = vif.tready === 1'b1 && !ctl.rst;
-          if (done && i == job.end_beat) job.accept_cycle = ctl.cycle;
-          @(posedge vif.clk);
+          @(vif.source_cb);
+          done = vif.source_cb.tready === 1'b1;
+          if (done && i == job.end_beat) job.accept_cycle = vif.source_cb.cycle;
         end
         idle();
       end
