@@ -25,9 +25,11 @@ corner_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst -, ,$(1))))
 corner_params = CIRC=$(call corner_field,$(1),c) CONTEXTS=$(call corner_field,$(1),x) \
   SOFT_BITS=$(call corner_field,$(1),s) STRIPE_MAX=$(call corner_field,$(1),r)
 LOW_CORNER := c64-x4-s2-r4
+# A context count that is not a power of two, so that no context select may rely on an index past the last context
+ODD_CONTEXTS := c64-x12-s3-r4
 ASAP7_PARAMS := CIRC=64
-LINT_BUILDS := default $(CORNERS) asap7
-ELAB_BUILDS := default $(LOW_CORNER) asap7
+LINT_BUILDS := default $(CORNERS) $(ODD_CONTEXTS) asap7
+ELAB_BUILDS := default $(LOW_CORNER) $(ODD_CONTEXTS) asap7
 
 # Modules that elaboration keeps as black boxes, such as a clock gate cell.
 ELAB_BLACKBOXES ?=
