@@ -32,6 +32,7 @@ $(eval $(call top_test,top_bad_jobs,TEST=case CASE_DIR=$(TOP_CASES)/bad_jobs,1 2
 $(eval $(call top_test,top_bad_job_order,TEST=case CASE_DIR=$(TOP_CASES)/bad_job_order,1,))
 $(eval $(call top_test,top_many_jobs,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=32))
 $(eval $(call top_test,top_many_jobs_x4,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=4))
+$(eval $(call top_test,top_many_jobs_x12,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs,1,CONTEXTS=12))
 $(eval $(call top_test,top_cpl_stall,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs CPL_STALL=60000,1,))
 $(eval $(call top_test,top_z256_hard_offset_set,TEST=case CASE_DIR=$(TOP_CASES)/hard_offset_set_z256,1,CIRC=256 CONTEXTS=32 STRIPE_MAX=31))
 $(eval $(call top_test,top_backpressure,TEST=case CASE_DIR=$(TOP_CASES)/many_jobs CPL_READY=30 RD_READY=30 AW_READY=30 W_READY=30 JOB_GAP=40 RDAT_GAP=20,1 2,))
