@@ -16,7 +16,9 @@ module erf_bus_obuf_checker (
     input logic ob_free_slot,
     input logic [1:0] slot0_state,
     input logic [1:0] slot1_state,
-    input logic dec_slot
+    input logic dec_slot,
+    input logic word_write,
+    input logic word_slot
 );
 
   localparam logic [1:0] SLOT_FREE = 2'd0;
@@ -32,6 +34,12 @@ module erf_bus_obuf_checker (
   assign wr_state   = ob_wr_slot ? slot1_state : slot0_state;
   assign rd_state   = ob_rd_slot ? slot1_state : slot0_state;
   assign free_state = ob_free_slot ? slot1_state : slot0_state;
+
+  logic [1:0] dec_state;
+  logic [1:0] word_state;
+
+  assign dec_state  = dec_slot ? slot1_state : slot0_state;
+  assign word_state = word_slot ? slot1_state : slot0_state;
 
   always @(posedge clk) begin
     if (rst || ob_gnt || ob_cancel) begin
@@ -64,6 +72,26 @@ module erf_bus_obuf_checker (
                    !(slot0_state inside {SLOT_FILL, SLOT_CHECK}) && !(slot1_state inside {SLOT_FILL, SLOT_CHECK}))
   else $error("erf_obuf: grant of a busy slot or while the decoder holds one");
 
+  // slot handover
+  assert property (@(posedge clk) disable iff (rst) ob_crc_valid |-> dec_state == SLOT_CHECK)
+  else $error("erf_obuf: CRC verdict while the decoder's slot %0d is not being checked", dec_slot);
+
+  assert property (@(posedge clk) disable iff (rst) word_write |-> word_state != SLOT_FULL)
+  else $error("erf_obuf: column write into full slot %0d", word_slot);
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    logic [1:0] state;
+    assign state = slot ? slot1_state : slot0_state;
+
+    assert property (@(posedge clk) disable iff (rst) state == SLOT_FREE && !(ob_gnt && ob_gnt_slot == slot) |=>
+                     state == SLOT_FREE)
+    else $error("erf_obuf: slot %0d taken without a grant", slot);
+
+    assert property (@(posedge clk) disable iff (rst) state == SLOT_FULL && !(ob_free_valid && ob_free_slot == slot) &&
+                     !(ob_cancel && dec_slot == slot) |=> state == SLOT_FULL)
+    else $error("erf_obuf: full slot %0d left without a free or a cancel", slot);
+  end
+
 endmodule
 
 bind erf_obuf erf_bus_obuf_checker u_erf_bus_obuf_checker (
@@ -83,5 +111,7 @@ bind erf_obuf erf_bus_obuf_checker u_erf_bus_obuf_checker (
     .ob_free_slot (ob_free_slot),
     .slot0_state  (slot_state_reg[0]),
     .slot1_state  (slot_state_reg[1]),
-    .dec_slot     (dec_slot_reg)
+    .dec_slot     (dec_slot_reg),
+    .word_write   (word_ready),
+    .word_slot    (col_slot_reg)
 );
