@@ -17,6 +17,10 @@ module erf_raid_checker #(
     input logic fold_start,
     input logic fold_take,
     input logic fold_acc,
+    input logic [CTX_W-1:0] fold_ctx,
+    input logic [G-1:0] fold_gen,
+    input logic fold_load,
+    input logic [1:0] loaded,
     input logic [4:0] fold_index,
     input logic [7:0] fold_col,
     input logic [31:0] counted0,
@@ -62,6 +66,25 @@ module erf_raid_checker #(
                    fold_start |-> !(fold_acc ? counted1[fold_index] : counted0[fold_index]))
   else $error("erf_raid: member %0d folded into accumulator %0d a second time", fold_index, fold_acc);
 
+  // folds reach an accumulator only from its owner, and the first member after a grant loads it
+  logic fold_load_first;
+
+  always_ff @(posedge clk) begin
+    if (fold_take && fold_col == 8'd0) fold_load_first <= !(fold_acc ? loaded[1] : loaded[0]);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) fold_take |-> owned[fold_acc] &&
+                   (fold_acc ? owner_ctx1 : owner_ctx0) == fold_ctx && (fold_acc ? owner_gen1 : owner_gen0) == fold_gen)
+  else $error("erf_raid: fold into accumulator %0d from context %0d, which does not own it", fold_acc, fold_ctx);
+
+  assert property (@(posedge clk) disable iff (rst) fold_take && fold_col == 8'd0 |->
+                   fold_load == !(fold_acc ? loaded[1] : loaded[0]))
+  else $error("erf_raid: member %0d into accumulator %0d neither loads the first time nor adds later", fold_index,
+              fold_acc);
+
+  assert property (@(posedge clk) disable iff (rst) fold_take && fold_col != 8'd0 |-> fold_load == fold_load_first)
+  else $error("erf_raid: load or add changed inside member %0d", fold_index);
+
   // a fold runs its columns in order, so each odd column meets the word its even partner read
   assert property (@(posedge clk) disable iff (rst)
                    fold_take && fold_col[0] |-> $past(fold_take) && $past(fold_col) == fold_col - 8'd1)
@@ -94,6 +117,10 @@ bind erf_raid erf_raid_checker #(
     .fold_start  (fold_start),
     .fold_take   (fold_take),
     .fold_acc    (fold_acc),
+    .fold_ctx    (fold_ctx),
+    .fold_gen    (fold_gen),
+    .fold_load   (fold_load),
+    .loaded      (loaded_reg),
     .fold_index  (fold_index),
     .fold_col    (fold_col),
     .counted0    (counted_reg[0]),
