@@ -5,6 +5,7 @@ dv/sva/erf_flow_alloc_owner_checker.sv
 dv/sva/erf_flow_engine_checker.sv
 dv/sva/erf_flow_select_checker.sv
 dv/sva/erf_flow_seq_checker.sv
+dv/sva/erf_flow_progress_checker.sv
 dv/sva/erf_flow_step_checker.sv
 dv/sva/erf_io_issue_checker.sv
 dv/sva/erf_io_issue_credit_checker.sv
