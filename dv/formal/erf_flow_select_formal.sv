@@ -63,7 +63,7 @@ module erf_flow_select_formal #(
     stage_bad_reg <= {stage_bad_reg[2:0], bad_job};
     for (int s = 1; s < 4; s++) begin
       stage_type_reg[s] <= stage_type_reg[s-1];
-      stage_ctx_reg[s] <= stage_ctx_reg[s-1];
+      stage_ctx_reg[s]  <= stage_ctx_reg[s-1];
     end
   end
 

@@ -116,7 +116,9 @@ module erf_obuf_formal #(
   // The RAM write of a column, one cycle late, never lands in a slot that holds a finished page.
   wire word_write = u_dut.word_ready;
   wire word_slot = u_dut.col_slot_reg;
-  always @* if (live && word_write) assert ((owner_reg[word_slot] != OWN_RESULT) && (owner_reg[word_slot] != OWN_WRITER));
+  always @*
+    if (live && word_write)
+      assert ((owner_reg[word_slot] != OWN_RESULT) && (owner_reg[word_slot] != OWN_WRITER));
 
   // slot states against the owners
   wire [1:0] state0 = u_dut.slot_state_reg[0];
@@ -125,6 +127,8 @@ module erf_obuf_formal #(
   always @* if (!init) assert ((state1 == 2'd0) == (owner_reg[1] == OWN_FREE));
   always @* if (!init) assert ((state0 == 2'd3) == ((owner_reg[0] == OWN_RESULT) || (owner_reg[0] == OWN_WRITER)));
   always @* if (!init) assert ((state1 == 2'd3) == ((owner_reg[1] == OWN_RESULT) || (owner_reg[1] == OWN_WRITER)));
-  always @* if (!init && ((dec_owner == OWN_DECODER) || (dec_owner == OWN_RESULT))) assert (u_dut.dec_slot_reg == dec_slot_reg);
+  always @*
+    if (!init && ((dec_owner == OWN_DECODER) || (dec_owner == OWN_RESULT)))
+      assert (u_dut.dec_slot_reg == dec_slot_reg);
 
 endmodule

@@ -178,7 +178,9 @@ module erf_raid_formal #(
   always @* if (fold_valid) assume (fold_col <= LAST_COL);
   always @* if (fold_valid && fold_col[0]) assume (fold_last_reg && folding_reg && (fold_col == next_col_reg));
   always @* if (fold_valid && !fold_col[0] && (fold_col != '0)) assume (folding_reg && (fold_col >= next_col_reg));
-  always @* if (fold_valid && (fold_col != '0)) assume ((fold_acc == fold_acc_reg) && (fold_ctx == fold_ctx_reg) &&
+  always @*
+    if (fold_valid && (fold_col != '0))
+      assume ((fold_acc == fold_acc_reg) && (fold_ctx == fold_ctx_reg) &&
                                                          (fold_gen == fold_gen_reg) &&
                                                          (fold_index == fold_index_reg));
   always @* if (fold_valid) assume (!(acc_rd_valid && (acc_rd_acc == fold_acc)));
@@ -188,8 +190,9 @@ module erf_raid_formal #(
   logic [1:0] told_reg;
   logic [CTX_W-1:0] told_ctx_reg[2];
   logic [G-1:0] told_gen_reg[2];
-  always @* if (fold_valid && (fold_col == '0)) assume (told_reg[fold_acc] && (told_ctx_reg[fold_acc] == fold_ctx) &&
-                                                         (told_gen_reg[fold_acc] == fold_gen));
+  always @*
+    if (fold_valid && (fold_col == '0))
+      assume (told_reg[fold_acc] && (told_ctx_reg[fold_acc] == fold_ctx) && (told_gen_reg[fold_acc] == fold_gen));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -208,7 +211,7 @@ module erf_raid_formal #(
 
   always @(posedge clk) begin
     if (rst) begin
-      folding_reg <= 1'b0;
+      folding_reg  <= 1'b0;
       next_col_reg <= '0;
     end else if (fold_valid) begin
       folding_reg <= (fold_col != LAST_COL);
@@ -244,7 +247,7 @@ module erf_raid_formal #(
 
   always @(posedge clk) begin
     if (rst) begin
-      held_reg <= '0;
+      held_reg   <= '0;
       loaded_reg <= '0;
     end else begin
       for (int a = 0; a < 2; a++) begin
@@ -277,10 +280,12 @@ module erf_raid_formal #(
 `else
   // exclusive ownership
   always @* if (live && grant_event) assert (!owner_live[re_acc]);
-  always @* if (live && fold_take) assert (held_reg[fold_acc] && (holder_ctx_reg[fold_acc] == fold_ctx) &&
-                                           (holder_gen_reg[fold_acc] == fold_gen));
-  always @* if (live && held_reg[0] && held_reg[1]) assert (!((holder_ctx_reg[0] == holder_ctx_reg[1]) &&
-                                                               (holder_gen_reg[0] == holder_gen_reg[1])));
+  always @*
+    if (live && fold_take)
+      assert (held_reg[fold_acc] && (holder_ctx_reg[fold_acc] == fold_ctx) && (holder_gen_reg[fold_acc] == fold_gen));
+  always @*
+    if (live && held_reg[0] && held_reg[1])
+      assert (!((holder_ctx_reg[0] == holder_ctx_reg[1]) && (holder_gen_reg[0] == holder_gen_reg[1])));
 
   // The first member folded after a grant loads the accumulator, every later one is XORed in, and no member is
   // folded twice.

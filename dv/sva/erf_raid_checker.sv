@@ -79,8 +79,7 @@ module erf_raid_checker #(
 
   assert property (@(posedge clk) disable iff (rst) fold_take && fold_col == 8'd0 |->
                    fold_load == !(fold_acc ? loaded[1] : loaded[0]))
-  else $error("erf_raid: member %0d into accumulator %0d neither loads the first time nor adds later", fold_index,
-              fold_acc);
+  else $error("erf_raid: member %0d into accumulator %0d loads or adds wrongly", fold_index, fold_acc);
 
   assert property (@(posedge clk) disable iff (rst) fold_take && fold_col != 8'd0 |-> fold_load == fold_load_first)
   else $error("erf_raid: load or add changed inside member %0d", fold_index);
