@@ -370,27 +370,19 @@ module erf_flow_seq_formal #(
     assign gen_of[c] = ctx_gen[c*`ERF_GEN_W+:`ERF_GEN_W];
   end
 
-  always @*
-    if (budget_cut_valid)
-      assume (alloc[budget_cut_ctx] && (running[budget_cut_ctx] || (budget_cut_gen != gen_of[budget_cut_ctx])));
-  always @*
-    if (rd_done_valid)
-      assume (alloc[rd_done_ctx] && (running[rd_done_ctx] || (rd_done_gen != gen_of[rd_done_ctx])));
-  always @* if (dd_valid) assume (alloc[dd_ctx] && (running[dd_ctx] || (dd_gen != gen_of[dd_ctx])));
-  always @* if (commit_req) assume (alloc[commit_ctx] && (running[commit_ctx] || (commit_gen != gen_of[commit_ctx])));
-  always @*
-    if (wr_done_valid)
-      assume (alloc[wr_done_ctx] && (running[wr_done_ctx] || (wr_done_gen != gen_of[wr_done_ctx])));
-  always @*
-    if (bias_rsp_valid)
-      assume (alloc[bias_rsp_ctx] && (running[bias_rsp_ctx] || (bias_rsp_gen != gen_of[bias_rsp_ctx])));
-  always @*
-    if (fit_rsp_valid)
-      assume (alloc[fit_rsp_ctx] && (running[fit_rsp_ctx] || (fit_rsp_gen != gen_of[fit_rsp_ctx])));
-  always @* if (re_valid) assume (alloc[re_ctx] && (running[re_ctx] || (re_gen != gen_of[re_ctx])));
-  always @*
-    if (llr_rsp_valid)
-      assume (alloc[llr_rsp_ctx] && (running[llr_rsp_ctx] || (llr_rsp_gen != gen_of[llr_rsp_ctx])));
+  function automatic logic answer_ok(input logic [CTX_W-1:0] ctx, input logic [`ERF_GEN_W-1:0] gen);
+    return alloc[ctx] && (running[ctx] || (gen != gen_of[ctx]));
+  endfunction
+
+  always @* if (budget_cut_valid) assume (answer_ok(budget_cut_ctx, budget_cut_gen));
+  always @* if (rd_done_valid) assume (answer_ok(rd_done_ctx, rd_done_gen));
+  always @* if (dd_valid) assume (answer_ok(dd_ctx, dd_gen));
+  always @* if (commit_req) assume (answer_ok(commit_ctx, commit_gen));
+  always @* if (wr_done_valid) assume (answer_ok(wr_done_ctx, wr_done_gen));
+  always @* if (bias_rsp_valid) assume (answer_ok(bias_rsp_ctx, bias_rsp_gen));
+  always @* if (fit_rsp_valid) assume (answer_ok(fit_rsp_ctx, fit_rsp_gen));
+  always @* if (re_valid) assume (answer_ok(re_ctx, re_gen));
+  always @* if (llr_rsp_valid) assume (answer_ok(llr_rsp_ctx, llr_rsp_gen));
 
   // The completion unit takes a record at least once every four cycles.
   logic [1:0] cq_wait_reg;

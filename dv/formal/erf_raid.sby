@@ -1,8 +1,10 @@
 [tasks]
 contexts4
+contexts4_cover
 
 [options]
-mode bmc
+contexts4: mode bmc
+contexts4_cover: mode cover
 depth 14
 
 [engines]

@@ -294,4 +294,8 @@ module erf_raid_formal #(
   always @* if (live && member_start) assert (!counted_reg[fold_acc][fold_index]);
 `endif
 
+  // reach: a second member after a loaded one, and a new grant of a loaded accumulator
+  always @* if (live) cover (member_start && loaded_reg[fold_acc]);
+  always @* if (live) cover (grant_event && told_reg[re_acc] && loaded_reg[re_acc]);
+
 endmodule
