@@ -66,7 +66,12 @@ Builds
 ------
 
 The four parameters of ``erf_top`` are checked at both ends of their tested range. ``make lint`` runs all 16 corners,
-the default build, and the macro build. ``make elab`` runs the default, the all-low corner and the macro build.
+the default build, the twelve-context build and the macro build. ``make elab`` runs the default, the all-low corner,
+the twelve-context build and the macro build.
+
+The twelve-context build (``c64-x12-s3-r4``) is there because every other build has a power of two contexts, where a
+context index can never point past the last context. At 12 it can, so any part-select or array read indexed by a
+context must stay inside the vector for every index value. ``top_many_jobs_x12`` runs the many-jobs case in this build.
 
 .. list-table::
    :header-rows: 1
@@ -88,6 +93,12 @@ the default build, and the macro build. ``make elab`` runs the default, the all-
      - 4, 32
      - 2, 3
      - 4, 31
+     - flops
+   * - ``c64-x12-s3-r4``
+     - 64
+     - 12
+     - 3
+     - 4
      - flops
    * - ``asap7``
      - 64
@@ -270,8 +281,84 @@ fails.
      - no tag is allocated while busy or quarantined, no tag is both, and with the caps held a channel's count
        equals its open reads and never exceeds its cap (one channel, chosen freely, stands for all)
      - k-induction, depth 10
+   * - ``erf_obuf``
+     - CIRC 64
+     - a slot is granted only while free, a CRC verdict comes only for the decoder's own slot after its last column,
+       no column write lands in a full slot, and the slot states follow grants, verdicts, handovers, frees and cancels
+     - PDR, unbounded
+   * - ``erf_raid``
+     - 4 contexts, STRIPE_MAX 4
+     - an accumulator is granted only once its owner has released it or moved on, folds reach it only from its owner,
+       one rebuild never holds both, the first member after a grant loads it and later ones add, and no member is
+       folded twice
+     - BMC, depth 14 from reset
+   * - ``erf_flow_seq``
+     - 4 contexts
+     - a job is never accepted into a context that still owes a completion, a completion record is queued only for a
+       context that owes one and always finds room, and a context is not freed while it owes one, all through ``rst``
+     - BMC, depth 18 from reset
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
 a quarantined tag with busy low, and never more reads of a channel than were issued on it. That the channel count
 also equals the number of busy tags on the channel is checked in simulation only, by the bound checker, because the
 sum over 64 tags left the solvers undecided.
+
+The output buffer is proved alone. The decoder is modelled by its handshake: it asks for a slot only when it holds
+none, writes the columns of its slot in order, and cancels only a slot it has not yet handed over with its result. The
+DRAM writer reads and frees only slots that were handed over. The CRC result is left free, so every verdict is covered.
+
+The RAID unit is checked alone, with the stripe map's answers left free. The flow side steps each generation by at most
+one per cycle, sends every command with the context's current generation, and asks for one rebuild per generation,
+never while it holds an accumulator. The decoder folds members one at a time, each odd column in the cycle after its
+even partner. It starts a member only for a context that was told it owns the accumulator, though that owner may have
+released it or moved on since. The unit looks only at the first and last column and at the pairing, so the model lets
+a member skip column pairs or stop early, which keeps a member a few cycles long. The check is bounded because PDR did
+not finish in 7 minutes and induction at depth 12 was undecided. A reach task shows that within 14 cycles a second
+member can follow a loaded one (step 10) and a loaded accumulator can be granted again (step 11).
+
+The flow sequencer is checked whole, with every unit around it free. Table words are free, so every program, offset
+set and retry state is covered, and a deadline may pass in any cycle. The configuration port stays idle, and the
+completion unit takes a record at least once every four cycles. Every answer names a context that holds a job, and an
+answer with the context's current generation comes only while the job runs, because nothing is asked with the
+generation that an ended job leaves behind. The check is bounded: 18 cycles after reset are enough for jobs to be
+accepted, killed or ended as bad and completed, and for a reset to fall between two jobs. Exactly-once completion over
+whole tests is checked in simulation by the sequencer's bound checker.
+
+The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
+PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
+``erf_flow_contexts``, and replaces the step engine by its pipeline: an event picked in one cycle acts on its context
+four cycles later and unlocks it. A kill ends the job, a job event starts it or ends it as a bad job, and a completion
+event queues the record. The other event queues are tied off, because they can only lock a context the way a job event
+does. Jobs are accepted into free contexts and wait in order for their job events, kills are recorded as the watch unit
+records them, and the completion queue never refuses a record for more than three cycles in a row. The property is
+that a job whose kill is recorded has its record queued within ``24 * CONTEXTS`` cycles. The specification allows
+``256 + 24 * CONTEXTS`` cycles up to the first beat of the record, and this leaves 256 of them for the completion queue
+and port. The same bound, counted over cycles in which the completion queue has room, is a concurrent assertion in
+``erf_flow_progress_checker``, and the sequencer's own checker holds the full bound. Both run in every top-level test.
+
+``make formal-rebuild_queue`` checks that a rebuild request always finds room in the RAID unit's wait queue. It is kept
+out of ``make formal`` because it fails (see the known issues). A stale request stays in the queue until it reaches the
+head, and the queue holds one entry per context, so a context that ends and asks again while a live request waits at
+the head can fill it.
+
+``make -j3 formal`` took 91 seconds on a shared machine under heavy load. The times below come from single runs of the
+new proofs on that machine, with the time the solvers used beside the wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - wall time
+     - solver time
+   * - ``erf_obuf``
+     - 2 s
+     - under 1 s
+   * - ``erf_raid``
+     - 15 s, and 7 s for its reach task
+     - 16 s and 5 s
+   * - ``erf_flow_seq``
+     - 81 s
+     - 57 s
+   * - ``erf_rebuild_queue``
+     - 5 s to its counterexample
+     - 1 s
