@@ -16,8 +16,6 @@ module erf_obuf_formal #(
     input logic ob_free_slot
 );
 
-  localparam logic [6:0] LAST_COL = 7'd127;
-
   // owners as seen from the handshakes
   localparam logic [1:0] OWN_FREE = 2'd0;
   localparam logic [1:0] OWN_DECODER = 2'd1;
