@@ -26,8 +26,9 @@ TABLE_HEAD = [
 # Units whose folders hold simulation models rather than RTL
 NOT_UNITS = {"asap7"}
 
-# Statuses that need no run
+# Statuses that need no run, and those of rows that have left the table
 SETTLED = {"equivalent", "waived"}
+OUT_OF_TABLE = {"line gone", "no build"}
 WAIVER_LIMIT = 2
 
 DECLARATION = re.compile(
@@ -461,23 +462,91 @@ def copy_tree(destination):
                     ignore=lambda folder, names: [n for n in names if folder == ROOT and n in ("build", ".git")])
 
 
-def locate(row, lines):
-    """Index of the row's line in the current file, or None if it is gone."""
-    number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        return number - 1
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(matches) > 1:
+def squeeze(text):
+    """A line without any whitespace, so that a reformatted line still matches its row."""
+    return re.sub(r"\s+", "", text)
+
+
+def matches_in(row, path):
+    """Indexes of the lines of one file that hold the row's old text and still offer its fault."""
+    full = os.path.join(ROOT, path)
+    if not os.path.exists(full):
+        return []
+    with open(full, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    # the text as recorded first, and only then as reformatted
+    found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        found = [i for i, text in enumerate(lines) if squeeze(text) == squeeze(row["old"])]
+    if len(found) > 1:
         # Where the text repeats, keep the lines that still offer the row's fault with its operator, which tells a
         # reset value from the same assignment elsewhere.
-        path = os.path.join(ROOT, row["file"])
         offered = set()
-        for found, text, _, options in candidates(path):
-            for operator, start, end, replacement in options:
-                if operator == row["operator"] and (text[:start] + replacement + text[end:]).strip() == row["new"]:
-                    offered.add(found - 1)
-        matches = [i for i in matches if i in offered]
-    return matches[0] if len(matches) == 1 else None
+        for number, text, _, options in candidates(path):
+            for operator, begin, finish, replacement in options:
+                if operator == row["operator"] and squeeze(text[:begin] + replacement + text[finish:]) == \
+                        squeeze(row["new"]):
+                    offered.add(number - 1)
+        found = [i for i in found if i in offered]
+    return found
+
+
+def relocate_row(row):
+    """Where the row's line is now: (verdict, file, line number, detail).
+
+    The verdict is "in place", "moved", "gone" or "ambiguous". The recorded file is searched first, then the other
+    files of the row's unit, and only a single match moves the row."""
+    path = row["file"]
+    number = int(row["line"])
+    full = os.path.join(ROOT, path)
+    if os.path.exists(full):
+        with open(full, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        if 0 < number <= len(lines) and squeeze(lines[number - 1]) == squeeze(row["old"]):
+            return "in place", path, number, ""
+    found = matches_in(row, path)
+    if len(found) == 1:
+        return "moved", path, found[0] + 1, "%s:%s -> %s:%d" % (path, row["line"], path, found[0] + 1)
+    if len(found) > 1:
+        return "ambiguous", path, number, "%s holds the line %d times (lines %s)" % (
+            path, len(found), ", ".join(str(i + 1) for i in found))
+    others = [(f, i) for f in rtl_files([row["unit"]]) if f != path for i in matches_in(row, f)]
+    if len(others) == 1:
+        moved_to, index = others[0]
+        return "moved", moved_to, index + 1, "%s:%s -> %s:%d" % (path, row["line"], moved_to, index + 1)
+    if others:
+        return "ambiguous", path, number, "the unit holds the line %d times (%s)" % (
+            len(others), ", ".join("%s:%d" % (f, i + 1) for f, i in others))
+    return "gone", path, number, "no file of rtl/%s holds: %s" % (row["unit"], row["old"])
+
+
+def relocate(args):
+    """Find every row's line in the current RTL and, with --write, record where it moved."""
+    rows = read_table(args.table)
+    units = {u for u in (args.units or "").split(",") if u}
+    problems = 0
+    moved = 0
+    for row in rows:
+        if (units and row["unit"] not in units) or row["status"] in OUT_OF_TABLE:
+            continue
+        verdict, path, number, detail = relocate_row(row)
+        if verdict == "in place":
+            continue
+        print("%s %-9s %s" % (row["id"], verdict, detail))
+        if verdict == "moved":
+            moved += 1
+            if args.write:
+                row["file"] = path
+                row["line"] = str(number)
+        else:
+            problems += 1
+            if verdict == "gone" and args.write:
+                row["status"] = "line gone"
+    if args.write:
+        write_table(args.table, rows)
+    print("relocate: %d rows moved%s, %d gone or ambiguous" % (moved, " and recorded" if args.write else "",
+                                                               problems))
+    return 1 if problems else 0
 
 
 def run_make(folder, test, timeout):
@@ -521,14 +590,14 @@ def judge(results):
 
 def run_mutant(row, baseline, keep):
     folder = os.path.join(WORK, row["id"])
-    path = os.path.join(ROOT, row["file"])
-    if not os.path.exists(path):
-        return "line gone", "no file %s" % row["file"]
-    with open(path, encoding="utf-8") as handle:
+    where, path, number, detail = relocate_row(row)
+    if where == "gone":
+        return "line gone", detail
+    if where == "ambiguous":
+        return "ambiguous", detail
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    index = locate(row, lines)
-    if index is None:
-        return "line gone", "%s no longer holds: %s" % (row["file"], row["old"])
+    index = number - 1
     for test in row["test"].split(","):
         if baseline[test][0] != "passed":
             return "error", "%s fails without the mutant: %s" % (test, baseline[test][1])
@@ -537,7 +606,7 @@ def run_mutant(row, baseline, keep):
     original = lines[index]
     indent = original[:len(original) - len(original.lstrip())]
     lines[index] = indent + row["new"]
-    with open(os.path.join(folder, row["file"]), "w", encoding="utf-8") as handle:
+    with open(os.path.join(folder, path), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
 
     results = []
@@ -577,8 +646,8 @@ def run(args):
                 fields = line.split("\t")
                 if len(fields) == len(COLUMNS) and not line.startswith("#"):
                     row = dict(zip(COLUMNS, fields))
-                    known.add(tuple(row[c] for c in ("id", "file", "old", "new", "test")))
-            fresh = [r["id"] for r in chosen if tuple(r[c] for c in ("id", "file", "old", "new", "test")) not in known]
+                    known.add(tuple(row[c] for c in ("id", "unit", "old", "new", "test")))
+            fresh = [r["id"] for r in chosen if tuple(r[c] for c in ("id", "unit", "old", "new", "test")) not in known]
             if fresh:
                 print("mutants: %s not committed yet, and the table is committed before any run" % ", ".join(fresh))
                 return 1
@@ -587,9 +656,11 @@ def run(args):
     if len(waived) > WAIVER_LIMIT:
         print("mutants: %d rows are waived, more than %d" % (len(waived), WAIVER_LIMIT))
         return 1
-    pending = [r for r in chosen if r["status"] not in SETTLED]
+    pending = [r for r in chosen if r["status"] not in SETTLED | OUT_OF_TABLE]
     for row in chosen:
-        if row["status"] in SETTLED:
+        if row["status"] in OUT_OF_TABLE:
+            print("%s %-9s %s:%s, out of the table" % (row["id"], row["status"], row["file"], row["line"]))
+        elif row["status"] in SETTLED:
             print("%s %-9s %s:%s, taken as settled in the table" % (row["id"], row["status"], row["file"],
                                                                    row["line"]))
 
@@ -619,14 +690,14 @@ def run(args):
 
     if args.record:
         for row in rows:
-            if row["id"] in verdicts:
+            if row["id"] in verdicts and verdicts[row["id"]] != "ambiguous":
                 row["status"] = verdicts[row["id"]]
         write_table(args.table, rows)
 
     counts = {}
     for verdict in verdicts.values():
         counts[verdict] = counts.get(verdict, 0) + 1
-    settled = len(chosen) - len(pending)
+    settled = len([r for r in chosen if r["status"] in SETTLED])
     summary = ", ".join("%d %s" % (n, v) for v, n in sorted(counts.items()))
     print("mutants: %d rows, %s%s" % (len(chosen), summary or "none run",
                                       ", %d settled in the table" % settled if settled else ""))
@@ -687,17 +758,18 @@ def prove(args):
     proved = []
     for row in chosen:
         folder = os.path.join(WORK, row["id"] + "-eqy")
-        path = os.path.join(ROOT, row["file"])
+        where, source, number, detail = relocate_row(row)
+        if where in ("gone", "ambiguous"):
+            print("%s %s: %s" % (row["id"], where, detail))
+            continue
+        path = os.path.join(ROOT, source)
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().split("\n")
-        index = locate(row, lines)
-        if index is None:
-            print("%s line gone: %s" % (row["id"], row["old"]))
-            continue
+        index = number - 1
         copy_tree(os.path.join(folder, "gate"))
         original = lines[index]
         lines[index] = original[:len(original) - len(original.lstrip())] + row["new"]
-        with open(os.path.join(folder, "gate", row["file"]), "w", encoding="utf-8") as handle:
+        with open(os.path.join(folder, "gate", source), "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         top = module_of(path)
         config = os.path.join(folder, "mutant.eqy")
@@ -753,12 +825,17 @@ def main():
                              help="match only ports and registers, for a fault that changes internal nets")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
 
+    parse_relocate = commands.add_parser("relocate", help="find rows whose lines have moved")
+    parse_relocate.add_argument("--units", help="comma-separated units; all rows if left out")
+    parse_relocate.add_argument("--write", action="store_true",
+                                help="record moved lines, and mark rows whose line is gone")
+
     parse_list = commands.add_parser("list", help="print the rows")
     parse_list.add_argument("--units")
 
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
-    return {"draw": draw, "run": run, "prove": prove, "list": show}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate, "list": show}[args.command](args)
 
 
 if __name__ == "__main__":
