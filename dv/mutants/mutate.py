@@ -725,11 +725,15 @@ def module_of(path):
     return match.group(1) if match else None
 
 
-def design_read(folder, top, params):
-    """Yosys lines that read the whole RTL of a copy with its top and parameters."""
+def design_read(folder, top, params, boxes=()):
+    """Yosys lines that read the whole RTL of a copy with its top and parameters.
+
+    Each file of boxes declares a module as a black box and stands in for the RTL file of that module."""
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
-    paths = " ".join(os.path.join(folder, f) for f in files)
+    boxed = {module_of(os.path.join(ROOT, b)) for b in boxes}
+    files = [f for f in files if not (f.endswith(".v") and module_of(os.path.join(ROOT, f)) in boxed)]
+    paths = " ".join([os.path.join(folder, f) for f in files] + [os.path.join(ROOT, b) for b in boxes])
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
     overrides = " ".join("-G %s" % p for p in params)
     return "read_slang %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (includes, overrides, top, paths,
@@ -772,11 +776,42 @@ def prove(args):
         with open(os.path.join(folder, "gate", source), "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         top = module_of(path)
+        if args.induct:
+            # Every register and RAM bit of the two copies is matched by name, and each matched pair is proved equal
+            # by induction, so the copies agree from any common state, reset included.
+            # The net that the row's line assigns differs by design, so it is left unmatched.
+            blacklist = os.path.join(folder, "unmatched.txt")
+            with open(blacklist, "w", encoding="utf-8") as handle:
+                handle.write(target_name(row["old"]) + "\n")
+            script = os.path.join(folder, "equiv.ys")
+            with open(script, "w", encoding="utf-8") as handle:
+                for name, tree in (("gold", ROOT), ("gate", os.path.join(folder, "gate"))):
+                    handle.write(design_read(tree, top, args.params, args.box).replace("prep -top",
+                                                                                         "prep -flatten -top"))
+                    handle.write("rename %s %s\ndesign -stash %s\n" % (top, name, name))
+                handle.write("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+                             "equiv_make -blacklist %s gold gate equiv\nhierarchy -top equiv\nequiv_struct\n"
+                             "equiv_induct -seq %d\nequiv_status -assert\n" % (blacklist, args.depth))
+            result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, "equiv.log"), script],
+                                    capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
+            with open(os.path.join(folder, "equiv.log"), encoding="utf-8", errors="replace") as handle:
+                tail = handle.read()[-20000:]
+            unproven = re.search(r"Found (\d+) unproven \$equiv cells", tail)
+            proved_cells = re.search(r"Found (\d+) \$equiv cells", tail)
+            verdict = "equivalent" if result.returncode == 0 and unproven and unproven.group(1) == "0" and \
+                proved_cells and int(proved_cells.group(1)) > 0 else "not proved"
+            print("%s %s %s:%s %s -> %s (yosys equiv exit %d, %s)" % (
+                row["id"], verdict, source, number, row["old"], row["new"], result.returncode,
+                os.path.relpath(os.path.join(folder, "equiv.log"), ROOT)))
+            if verdict == "equivalent":
+                proved.append(row["id"])
+            continue
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
-            handle.write("[gold]\n" + design_read(ROOT, top, args.params) + "\n[gate]\n" +
-                         design_read(os.path.join(folder, "gate"), top, args.params) +
+            handle.write("[gold]\n" + design_read(ROOT, top, args.params, args.box) + "\n[gate]\n" +
+                         design_read(os.path.join(folder, "gate"), top, args.params, args.box) +
                          (ports_only_match(path) if args.ports_only else "") +
+                         ("\n[match *]\ngold-nomatch %s\n" % target_name(row["old"]) if args.unmatch else "") +
                          ("\n[collect *]\ngroup *\n" if args.whole else "") +
                          "\n[strategy sat]\nuse sat\ndepth %d\n" % args.depth)
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
@@ -796,6 +831,104 @@ def prove(args):
                 row["status"] = "equivalent"
         write_table(args.table, rows)
     return 0 if len(proved) == len(chosen) else 1
+
+
+def shadow_module(text, index, new_line):
+    """The module with a second copy of the combinational block around line index, mutated and driving a new output.
+
+    The copy drives TARGET_mutant, where TARGET is the output that the block assigns. The module's own outputs and
+    state are left as they are, so a miter can feed TARGET and TARGET_mutant to two copies of the logic downstream
+    while both share this module's state. That holds only if TARGET is an output that nothing in the module reads,
+    and this is checked here. None is returned if the block does not fit."""
+    lines = text.split("\n")
+    code = strip_comments(lines)
+    first = index
+    while first >= 0 and not re.match(r"^\s*always\s*@\s*(\*|\(\s*\*\s*\))\s*begin\s*$", code[first]):
+        first -= 1
+    if first < 0:
+        return None
+    indent = len(code[first]) - len(code[first].lstrip())
+    last = first + 1
+    while last < len(lines) and not (code[last].strip() == "end" and len(code[last]) - len(code[last].lstrip()) ==
+                                      indent):
+        last += 1
+    if last >= len(lines) or not first < index < last:
+        return None
+    target = target_name(code[index])
+    pattern = re.compile(r"\b%s\b" % re.escape(target))
+    declaration = [i for i, line in enumerate(code) if re.match(r"^\s*output\s+reg\b.*\b%s\s*;" % re.escape(target),
+                                                                  line)]
+    header = [i for i, line in enumerate(code) if re.match(r"^\s*%s\s*,\s*$" % re.escape(target), line)]
+    readers = [i for i, line in enumerate(code) if pattern.search(line) and not first <= i <= last
+               and i not in declaration and i not in header]
+    if len(declaration) != 1 or len(header) != 1 or readers:
+        return None
+    block = lines[first:last + 1]
+    block[index - first] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + new_line
+    block = [pattern.sub(target + "_mutant", line) for line in block]
+    result = lines[:last + 1] + [""] + block + lines[last + 1:]
+    result.insert(declaration[0] + 1, pattern.sub(target + "_mutant", lines[declaration[0]]))
+    result.insert(header[0] + 1, pattern.sub(target + "_mutant", lines[header[0]]))
+    return "\n".join(result)
+
+
+def miter(args):
+    """Prove a row equivalent from reset with SymbiYosys, on a miter of the design against its mutated logic."""
+    rows = read_table(args.table)
+    chosen = [r for r in rows if r["id"] == args.id]
+    if not chosen:
+        print("mutants: no row %s in %s, so nothing was proved" % (args.id, os.path.relpath(args.table, ROOT)))
+        return 1
+    row = chosen[0]
+    where, source, number, detail = relocate_row(row)
+    if where in ("gone", "ambiguous"):
+        print("%s %s: %s" % (row["id"], where, detail))
+        return 1
+    folder = os.path.join(WORK, row["id"] + "-miter")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+
+    # the module with the mutated copy of the row's block beside the unchanged one, under its own name
+    with open(os.path.join(ROOT, source), encoding="utf-8") as handle:
+        text = handle.read()
+    module = module_of(os.path.join(ROOT, source))
+    shadow = shadow_module(text, number - 1, row["new"])
+    if shadow is None:
+        print("%s: the line does not sit in a combinational block that drives an output read nowhere else in %s, so "
+              "no shadow copy can be built" % (row["id"], source))
+        return 1
+    shadow = re.sub(r"^(\s*module\s+)%s\b" % module, r"\g<1>%s_shadow" % module, shadow, count=1, flags=re.M)
+    mutant = os.path.join(folder, "%s_shadow.v" % module)
+    with open(mutant, "w", encoding="utf-8") as handle:
+        handle.write(shadow)
+
+    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    includes = sorted({os.path.join(ROOT, os.path.dirname(f)) for f in files})
+    sources = [os.path.join(ROOT, f) for f in files if f.endswith(".v")] + [mutant, os.path.join(ROOT,
+                                                                                                   args.harness)]
+    config = os.path.join(folder, "miter.sby")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write("[options]\nmode %s\n%s\n" % (args.mode, "depth %d\n" % args.depth if args.depth else ""))
+        handle.write("[engines]\n%s\n\n" % args.engine)
+        handle.write("[script]\nread_slang %s %s --top %s %s\nprep -flatten -top %s\nmemory_map\nopt -fast\n" % (
+            " ".join("-I %s" % i for i in includes), " ".join("-G %s" % p for p in args.params), args.top,
+            " ".join(sources), args.top))
+    started = time.time()
+    result = subprocess.run(["sby", "-f", "-d", os.path.join(folder, "work"), config], capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"), cwd=folder)
+    with open(os.path.join(folder, "sby.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    passed = result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout) is not None
+    print("%s %s (sby %s%s, %s, exit %d, %.0f s), %s:%d %s -> %s, %s" % (
+        row["id"], "equivalent" if passed else "not proved", args.mode,
+        " depth %d" % args.depth if args.depth else "", args.engine, result.returncode, time.time() - started,
+        source, number, row["old"], row["new"], os.path.relpath(os.path.join(folder, "sby.log"), ROOT)))
+    if passed and args.record:
+        row["status"] = "equivalent"
+        write_table(args.table, rows)
+    return 0 if passed else 1
 
 
 def main():
@@ -823,7 +956,23 @@ def main():
     parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")
     parse_prove.add_argument("--ports-only", action="store_true",
                              help="match only ports and registers, for a fault that changes internal nets")
+    parse_prove.add_argument("--induct", action="store_true",
+                             help="match every register of the whole module and prove the pairs by induction in yosys")
+    parse_prove.add_argument("--box", nargs="*", default=[],
+                             help="files that declare a module as a black box, in place of its RTL")
+    parse_prove.add_argument("--unmatch", action="store_true",
+                             help="leave the net that the row's line assigns unmatched, since it differs by design")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
+
+    parse_miter = commands.add_parser("miter", help="prove a row equivalent from reset on a miter, with SymbiYosys")
+    parse_miter.add_argument("--id", required=True, help="row id")
+    parse_miter.add_argument("--harness", required=True, help="miter top, which instantiates MODULE_shadow")
+    parse_miter.add_argument("--top", required=True, help="module name of the miter top")
+    parse_miter.add_argument("--mode", default="prove", choices=["prove", "bmc"])
+    parse_miter.add_argument("--depth", type=int, default=0, help="cycles after reset, for bmc or k-induction")
+    parse_miter.add_argument("--engine", default="abc pdr", help="SymbiYosys engine line")
+    parse_miter.add_argument("--params", nargs="*", default=[], help="parameters of the miter top, as NAME=VALUE")
+    parse_miter.add_argument("--record", action="store_true", help="write equivalent into the status column")
 
     parse_relocate = commands.add_parser("relocate", help="find rows whose lines have moved")
     parse_relocate.add_argument("--units", help="comma-separated units; all rows if left out")
@@ -835,7 +984,7 @@ def main():
 
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
-    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate, "list": show}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate, "miter": miter, "list": show}[args.command](args)
 
 
 if __name__ == "__main__":
