@@ -725,15 +725,11 @@ def module_of(path):
     return match.group(1) if match else None
 
 
-def design_read(folder, top, params, boxes=()):
-    """Yosys lines that read the whole RTL of a copy with its top and parameters.
-
-    Each file of boxes declares a module as a black box and stands in for the RTL file of that module."""
+def design_read(folder, top, params):
+    """Yosys lines that read the whole RTL of a copy with its top and parameters."""
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
-    boxed = {module_of(os.path.join(ROOT, b)) for b in boxes}
-    files = [f for f in files if not (f.endswith(".v") and module_of(os.path.join(ROOT, f)) in boxed)]
-    paths = " ".join([os.path.join(folder, f) for f in files] + [os.path.join(ROOT, b) for b in boxes])
+    paths = " ".join(os.path.join(folder, f) for f in files)
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
     overrides = " ".join("-G %s" % p for p in params)
     return "read_slang %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (includes, overrides, top, paths,
@@ -776,42 +772,11 @@ def prove(args):
         with open(os.path.join(folder, "gate", source), "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         top = module_of(path)
-        if args.induct:
-            # Every register and RAM bit of the two copies is matched by name, and each matched pair is proved equal
-            # by induction, so the copies agree from any common state, reset included.
-            # The net that the row's line assigns differs by design, so it is left unmatched.
-            blacklist = os.path.join(folder, "unmatched.txt")
-            with open(blacklist, "w", encoding="utf-8") as handle:
-                handle.write(target_name(row["old"]) + "\n")
-            script = os.path.join(folder, "equiv.ys")
-            with open(script, "w", encoding="utf-8") as handle:
-                for name, tree in (("gold", ROOT), ("gate", os.path.join(folder, "gate"))):
-                    handle.write(design_read(tree, top, args.params, args.box).replace("prep -top",
-                                                                                         "prep -flatten -top"))
-                    handle.write("rename %s %s\ndesign -stash %s\n" % (top, name, name))
-                handle.write("design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
-                             "equiv_make -blacklist %s gold gate equiv\nhierarchy -top equiv\nequiv_struct\n"
-                             "equiv_induct -seq %d\nequiv_status -assert\n" % (blacklist, args.depth))
-            result = subprocess.run(["yosys", "-q", "-l", os.path.join(folder, "equiv.log"), script],
-                                    capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
-            with open(os.path.join(folder, "equiv.log"), encoding="utf-8", errors="replace") as handle:
-                tail = handle.read()[-20000:]
-            unproven = re.search(r"Found (\d+) unproven \$equiv cells", tail)
-            proved_cells = re.search(r"Found (\d+) \$equiv cells", tail)
-            verdict = "equivalent" if result.returncode == 0 and unproven and unproven.group(1) == "0" and \
-                proved_cells and int(proved_cells.group(1)) > 0 else "not proved"
-            print("%s %s %s:%s %s -> %s (yosys equiv exit %d, %s)" % (
-                row["id"], verdict, source, number, row["old"], row["new"], result.returncode,
-                os.path.relpath(os.path.join(folder, "equiv.log"), ROOT)))
-            if verdict == "equivalent":
-                proved.append(row["id"])
-            continue
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
-            handle.write("[gold]\n" + design_read(ROOT, top, args.params, args.box) + "\n[gate]\n" +
-                         design_read(os.path.join(folder, "gate"), top, args.params, args.box) +
+            handle.write("[gold]\n" + design_read(ROOT, top, args.params) + "\n[gate]\n" +
+                         design_read(os.path.join(folder, "gate"), top, args.params) +
                          (ports_only_match(path) if args.ports_only else "") +
-                         ("\n[match *]\ngold-nomatch %s\n" % target_name(row["old"]) if args.unmatch else "") +
                          ("\n[collect *]\ngroup *\n" if args.whole else "") +
                          "\n[strategy sat]\nuse sat\ndepth %d\n" % args.depth)
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
@@ -833,6 +798,17 @@ def prove(args):
     return 0 if len(proved) == len(chosen) else 1
 
 
+def row_block(text, index):
+    """Lines, code, bounds, target and target pattern of the combinational block around line index, or None."""
+    lines = text.split("\n")
+    code = strip_comments(lines)
+    bounds = block_bounds(code, index, COMBINATIONAL)
+    if bounds is None:
+        return None
+    target = target_name(code[index])
+    return lines, code, bounds[0], bounds[1], target, re.compile(r"\b%s\b" % re.escape(target))
+
+
 def shadow_module(text, index, new_line):
     """The module with a second copy of the combinational block around line index, mutated and driving a new output.
 
@@ -840,22 +816,10 @@ def shadow_module(text, index, new_line):
     state are left as they are, so a miter can feed TARGET and TARGET_mutant to two copies of the logic downstream
     while both share this module's state. That holds only if TARGET is an output that nothing in the module reads,
     and this is checked here. None is returned if the block does not fit."""
-    lines = text.split("\n")
-    code = strip_comments(lines)
-    first = index
-    while first >= 0 and not re.match(r"^\s*always\s*@\s*(\*|\(\s*\*\s*\))\s*begin\s*$", code[first]):
-        first -= 1
-    if first < 0:
+    found = row_block(text, index)
+    if found is None:
         return None
-    indent = len(code[first]) - len(code[first].lstrip())
-    last = first + 1
-    while last < len(lines) and not (code[last].strip() == "end" and len(code[last]) - len(code[last].lstrip()) ==
-                                      indent):
-        last += 1
-    if last >= len(lines) or not first < index < last:
-        return None
-    target = target_name(code[index])
-    pattern = re.compile(r"\b%s\b" % re.escape(target))
+    lines, code, first, last, target, pattern = found
     declaration = [i for i, line in enumerate(code) if re.match(r"^\s*output\s+reg\b.*\b%s\s*;" % re.escape(target),
                                                                   line)]
     header = [i for i, line in enumerate(code) if re.match(r"^\s*%s\s*,\s*$" % re.escape(target), line)]
@@ -870,6 +834,95 @@ def shadow_module(text, index, new_line):
     result.insert(declaration[0] + 1, pattern.sub(target + "_mutant", lines[declaration[0]]))
     result.insert(header[0] + 1, pattern.sub(target + "_mutant", lines[header[0]]))
     return "\n".join(result)
+
+
+def block_bounds(code, index, opener):
+    """First and last line of the always block of kind opener around line index, or None."""
+    first = index
+    while first >= 0 and not re.match(opener, code[first]):
+        first -= 1
+    if first < 0:
+        return None
+    indent = len(code[first]) - len(code[first].lstrip())
+    last = first + 1
+    while last < len(code) and not (code[last].strip() == "end" and len(code[last]) - len(code[last].lstrip()) ==
+                                    indent):
+        last += 1
+    return (first, last) if last < len(code) and first < index < last else None
+
+
+COMBINATIONAL = r"^\s*always\s*@\s*(\*|\(\s*\*\s*\))\s*begin\s*$"
+CLOCKED = r"^\s*always\s*@\s*\(\s*posedge\s+clk\s*\)\s*begin\s*$"
+
+
+def shadow_registers(text, index, new_line):
+    """The module with a mutated copy of the combinational block around line index, and a copy of the one clocked
+    block that reads its target, reduced to the registers that take the target in, renamed NAME_mutant.
+
+    The copies start equal to the originals, and an assertion states that they stay equal. If it holds, the mutated
+    module holds the same registers as the original in every cycle. None is returned if the lines do not fit."""
+    found = row_block(text, index)
+    if found is None:
+        return None
+    lines, code, first, last, target, pattern = found
+    declarations = [i for i, line in enumerate(code) if re.match(r"^\s*reg\b.*\b%s\s*;" % re.escape(target), line)]
+    readers = [i for i, line in enumerate(code) if pattern.search(line) and not first <= i <= last
+               and i not in declarations]
+    if len(declarations) != 1 or not readers:
+        return None
+    clocked = block_bounds(code, readers[0], CLOCKED)
+    if clocked is None or any(not clocked[0] < i < clocked[1] for i in readers):
+        return None
+
+    # registers of the clocked block that take the target in, directly or through each other
+    assigned = {}
+    for i in range(clocked[0] + 1, clocked[1]):
+        match = re.match(r"^\s*([A-Za-z_]\w*)\s*<=\s*(.*);\s*$", code[i])
+        if match:
+            assigned.setdefault(match.group(1), []).append(i)
+    taken = set()
+    changed = True
+    while changed:
+        changed = False
+        for name, places in assigned.items():
+            if name in taken:
+                continue
+            if any(pattern.search(code[i]) or any(re.search(r"\b%s\b" % t, code[i].split("<=", 1)[1])
+                                                   for t in taken) for i in places):
+                taken.add(name)
+                changed = True
+    register_declarations = {}
+    for name in taken:
+        found = [i for i, line in enumerate(code) if re.match(r"^\s*reg\b[^;]*\b%s\s*;" % name, line)]
+        if len(found) != 1:
+            return None
+        register_declarations[name] = found[0]
+
+    def rename(line):
+        line = pattern.sub(target + "_mutant", line)
+        for name in taken:
+            line = re.sub(r"\b%s\b" % name, name + "_mutant", line)
+        return line
+
+    combinational = lines[first:last + 1]
+    combinational[index - first] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + new_line
+    combinational = [pattern.sub(target + "_mutant", line) for line in combinational]
+    sequential = []
+    for i in range(clocked[0], clocked[1] + 1):
+        match = re.match(r"^\s*([A-Za-z_]\w*)\s*<=", code[i])
+        if match and match.group(1) not in taken:
+            continue
+        sequential.append(rename(lines[i]))
+    checks = ["  // the copies start equal and must stay equal", "  reg shadow_started = 1'b0;", "",
+              "  always @(posedge clk) begin", "    shadow_started <= 1'b1;", "  end", "",
+              "  always @* begin", "    if (!shadow_started) begin"]
+    checks += ["      assume (%s_mutant == %s);" % (n, n) for n in sorted(taken)]
+    checks += ["    end else begin"] + ["      assert (%s_mutant == %s);" % (n, n) for n in sorted(taken)]
+    checks += ["    end", "  end"]
+    added = [rename(lines[declarations[0]])] + [rename(lines[register_declarations[n]]) for n in sorted(taken)]
+    added += [""] + combinational + [""] + sequential + [""] + checks + [""]
+    end = max(i for i, line in enumerate(code) if re.match(r"^\s*endmodule\b", line))
+    return "\n".join(lines[:end] + added + lines[end:])
 
 
 def miter(args):
@@ -893,10 +946,14 @@ def miter(args):
     with open(os.path.join(ROOT, source), encoding="utf-8") as handle:
         text = handle.read()
     module = module_of(os.path.join(ROOT, source))
-    shadow = shadow_module(text, number - 1, row["new"])
+    if args.harness:
+        shadow = shadow_module(text, number - 1, row["new"])
+        shape = "a combinational block that drives an output read nowhere else"
+    else:
+        shadow = shadow_registers(text, number - 1, row["new"])
+        shape = "a combinational block whose target is read in one clocked block"
     if shadow is None:
-        print("%s: the line does not sit in a combinational block that drives an output read nowhere else in %s, so "
-              "no shadow copy can be built" % (row["id"], source))
+        print("%s: the line does not sit in %s in %s, so no shadow copy can be built" % (row["id"], shape, source))
         return 1
     shadow = re.sub(r"^(\s*module\s+)%s\b" % module, r"\g<1>%s_shadow" % module, shadow, count=1, flags=re.M)
     mutant = os.path.join(folder, "%s_shadow.v" % module)
@@ -906,15 +963,20 @@ def miter(args):
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     includes = sorted({os.path.join(ROOT, os.path.dirname(f)) for f in files})
-    sources = [os.path.join(ROOT, f) for f in files if f.endswith(".v")] + [mutant, os.path.join(ROOT,
-                                                                                                   args.harness)]
+    boxed = {module_of(os.path.join(ROOT, b)) for b in args.box}
+    sources = [os.path.join(ROOT, f) for f in files if f.endswith(".v") and module_of(os.path.join(ROOT, f)) not in
+               boxed] + [os.path.join(ROOT, b) for b in args.box] + [mutant]
+    if args.harness:
+        sources.append(os.path.join(ROOT, args.harness))
+    top = args.top or module + "_shadow"
     config = os.path.join(folder, "miter.sby")
     with open(config, "w", encoding="utf-8") as handle:
         handle.write("[options]\nmode %s\n%s\n" % (args.mode, "depth %d\n" % args.depth if args.depth else ""))
         handle.write("[engines]\n%s\n\n" % args.engine)
-        handle.write("[script]\nread_slang %s %s --top %s %s\nprep -flatten -top %s\nmemory_map\nopt -fast\n" % (
-            " ".join("-I %s" % i for i in includes), " ".join("-G %s" % p for p in args.params), args.top,
-            " ".join(sources), args.top))
+        # A boxed module's outputs become free inputs, which the shared copy and its shadow both see.
+        handle.write("[script]\nread_slang %s %s --top %s %s\n%sprep -flatten -top %s\nmemory_map\nopt -fast\n" % (
+            " ".join("-I %s" % i for i in includes), " ".join("-G %s" % p for p in args.params), top,
+            " ".join(sources), "cutpoint -blackbox\n" if args.box else "", top))
     started = time.time()
     result = subprocess.run(["sby", "-f", "-d", os.path.join(folder, "work"), config], capture_output=True, text=True,
                             env=dict(os.environ, TMPDIR="/tmp"), cwd=folder)
@@ -956,18 +1018,15 @@ def main():
     parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")
     parse_prove.add_argument("--ports-only", action="store_true",
                              help="match only ports and registers, for a fault that changes internal nets")
-    parse_prove.add_argument("--induct", action="store_true",
-                             help="match every register of the whole module and prove the pairs by induction in yosys")
-    parse_prove.add_argument("--box", nargs="*", default=[],
-                             help="files that declare a module as a black box, in place of its RTL")
-    parse_prove.add_argument("--unmatch", action="store_true",
-                             help="leave the net that the row's line assigns unmatched, since it differs by design")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
 
     parse_miter = commands.add_parser("miter", help="prove a row equivalent from reset on a miter, with SymbiYosys")
     parse_miter.add_argument("--id", required=True, help="row id")
-    parse_miter.add_argument("--harness", required=True, help="miter top, which instantiates MODULE_shadow")
-    parse_miter.add_argument("--top", required=True, help="module name of the miter top")
+    parse_miter.add_argument("--harness", help="miter top, which instantiates MODULE_shadow; without it the shadow "
+                             "module checks its own copied registers")
+    parse_miter.add_argument("--top", help="module name of the miter top, MODULE_shadow by default")
+    parse_miter.add_argument("--box", nargs="*", default=[],
+                             help="files that declare a module as a black box, in place of its RTL")
     parse_miter.add_argument("--mode", default="prove", choices=["prove", "bmc"])
     parse_miter.add_argument("--depth", type=int, default=0, help="cycles after reset, for bmc or k-induction")
     parse_miter.add_argument("--engine", default="abc pdr", help="SymbiYosys engine line")
