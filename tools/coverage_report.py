@@ -166,12 +166,19 @@ def main():
         elif lines < args.limit or branches < args.limit:
             failures.append("%s: lines %.1f%%, branches %.1f%%, under %.0f%%" % (unit, lines, branches, args.limit))
 
-    # cover points of the testbench and checkers
+    # cover points of the testbench and checkers; an excluded point is still counted, and printed with its reason
     hit = sum(1 for count in covers.values() if count > 0)
-    print("cover points: %d of %d hit" % (hit, len(covers)))
+    left_out = []
     for (source, line, _, where), count in sorted(covers.items()):
-        if count == 0:
+        if count == 0 and line and line.isdigit() and excluded(source, int(line)):
+            left_out.append("%s:%s in %s" % (source, line, where))
+        elif count == 0:
             failures.append("cover point never hit: %s:%s in %s" % (source, line, where))
+    print("cover points: %d of %d hit, %d excluded" % (hit, len(covers), len(left_out)))
+    for point in left_out:
+        reason = next(r for f, first, last, r, _ in rules if point.startswith("%s:" % f)
+                      and first <= int(point.split(":")[1].split()[0]) <= last)
+        print("excluded cover point, never hit: %s (%s)" % (point, reason))
 
     for _, _, _, _, number in rules:
         if number not in used:
