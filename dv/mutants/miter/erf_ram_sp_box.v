@@ -1,6 +1,13 @@
-// Single-port RAM wrapper as an opaque cell, for equivalence proofs that match the RAMs of two copies
+// Single-port RAM wrapper as a black box, for proofs that take its read data as a free input
 (* blackbox *)
-module erf_ram_sp (clk, en, we, addr, wdata, rdata);
+module erf_ram_sp (
+    clk,
+    en,
+    we,
+    addr,
+    wdata,
+    rdata
+);
   parameter DEPTH = 64;
   parameter WIDTH = 32;
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
