@@ -9,9 +9,8 @@ include tools/flow.mk
 .PHONY: help lint lint-common elab elab-common test test-unit test-model clean
 .PHONY: coverage formal mutants synth synth-unit pnr targets
 
-# Units whose mutants run in CI. A unit joins in the landing where its own tests first pass. The flow sequencer and
-# the soft assembler wait for their open survivors, M006 and M025, which the known issues list.
-MUTANT_UNITS ?= bus cal common io ldpc top
+# Units whose mutants run in CI: every unit
+MUTANT_UNITS ?= bus cal common flow io ldpc raid soft top
 MUTANT_JOBS ?= 4
 
 help:
@@ -59,6 +58,8 @@ clean:
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit has joined yet (MUTANT_UNITS is empty), so nothing was checked"; exit 1; fi
+	@mkdir -p $(BUILD) && cd $(ROOT) && $(PYTHON) dv/mutants/test_relocate.py > $(BUILD)/mutants-relocate.log 2>&1 \
+	  || { cat $(BUILD)/mutants-relocate.log; echo "mutants: the relocation test FAILED"; exit 1; }
 	@cd $(ROOT) && $(PYTHON) dv/mutants/mutate.py run --units $(call commas,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
 
 synth: synth-full

@@ -5,9 +5,12 @@ Everything runs from the repository root through ``make``. Results, logs and scr
 ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``tools/README.rst`` lists the tool
 versions and which tool runs each step.
 
-Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test formal mutants``
-with one job per core. The whole run is meant to finish well inside ten minutes. The mutants of the flow sequencer and the
-soft assembler, and coverage, run outside CI for now, for the reasons in the known issues.
+Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
+mutants`` with one job per core, and every unit's mutants are part of it. The whole run is meant to take about half an
+hour on 8 cores. Before coverage joined, the other targets took about 4 minutes. From runs on a busy machine we expect
+about 7 more minutes for ``make coverage`` and about 10 for ``make mutants`` (see the coverage section below and
+``dv/mutants/mutants.rst``), so about 20 minutes in all. These two figures are estimates and were not measured with
+``-j8``.
 
 Targets
 -------
@@ -43,7 +46,8 @@ Targets
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
    * - ``make mutants``
-     - runs the mutants of the units in ``MUTANT_UNITS`` against their tests (see ``dv/mutants/mutants.rst``)
+     - checks the relocation of moved mutant lines on a copy, then runs the mutants of the units in ``MUTANT_UNITS``
+       (every unit) against their tests (see ``dv/mutants/mutants.rst``)
    * - ``make synth``
      - synthesizes the full-size ``erf_top`` for ASAP7 at the slow corner and summarizes area, RAM macros and the
        worst paths per unit
@@ -232,9 +236,50 @@ under ``rtl/``. A branch arm counts as taken if any instance took it.
 A unit without procedural code (``rtl/top`` only connects the others) has nothing to count and is reported as such.
 The target fails if a unit is under 90% of its lines or of its branches, if a run fails, if a cover point of the
 testbench or the checkers is never hit, or if an exclusion matches nothing. Exclusions are listed in
-``dv/coverage_exclusions.txt``, one file and line range per row with its reason. So far they cover only constant
-functions that run while the design elaborates. Every parameter set of the tests is a build of its own, so the target
-takes about half an hour on one job and less with ``make -j2 coverage``.
+``dv/coverage_exclusions.txt``, one file and line range per row with its reason. Most rows leave out constant
+functions that run while the design elaborates. A row on a checker line leaves out a cover point that no input can
+reach, and the report still lists that point with its reason. The one such row is the decode result held back by a
+full result queue in the flow sequencer's selection checker, whose reason is given there.
+
+The last full run of ``make coverage`` gave these figures. Every unit passed, and 9 of the 10 cover points were
+hit, the tenth being the excluded one above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - flow sequencer (``rtl/flow``)
+     - 1,300 of 1,343 (96.8%)
+     - 345 of 380 (90.8%)
+   * - read issuer and intake (``rtl/io``)
+     - 414 of 421 (98.3%)
+     - 117 of 120 (97.5%)
+   * - soft assembler and LLR mapper (``rtl/soft``)
+     - 288 of 291 (99.0%)
+     - 133 of 138 (96.4%)
+   * - threshold calibration (``rtl/cal``)
+     - 337 of 341 (98.8%)
+     - 103 of 106 (97.2%)
+   * - LDPC decoder (``rtl/ldpc``)
+     - 530 of 534 (99.3%)
+     - 193 of 196 (98.5%)
+   * - RAID unit (``rtl/raid``)
+     - 199 of 199 (100%)
+     - 68 of 68 (100%)
+   * - register and bus port (``rtl/bus``)
+     - 618 of 633 (97.6%)
+     - 190 of 196 (96.9%)
+   * - common blocks (``rtl/common``)
+     - 100 of 101 (99.0%)
+     - 39 of 42 (92.9%)
+
+The flow sequencer's branches are closest to the limit. Each parameter set of the tests is a build of its own, and
+the 12 Verilator builds take most of the time, while the 93 runs take about a tenth of it. Dropping every seed but
+the first would lose one line block of the intake and save little, so the target keeps all seeds. A run with
+``make -j3 coverage`` on a busy machine used 2,970 CPU seconds in 66 minutes, so we expect about 7 minutes with
+``-j8`` on an idle one. That figure is an estimate and was not measured.
 
 Formal proofs
 -------------
