@@ -664,6 +664,11 @@ def run(args):
             print("%s %-9s %s:%s, taken as settled in the table" % (row["id"], row["status"], row["file"],
                                                                    row["line"]))
 
+    moved = [(r["id"], relocate_row(r)) for r in pending]
+    for row_id, (where, _, _, detail) in moved:
+        if where == "moved":
+            print("%s moved     %s (mutate.py relocate --write records it)" % (row_id, detail))
+
     # the unchanged design must pass every named test first
     baseline = {}
     tests = sorted({t for r in pending for t in r["test"].split(",")})
