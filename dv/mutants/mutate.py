@@ -670,18 +670,23 @@ def run(args):
             print("%s moved     %s (mutate.py relocate --write records it)" % (row_id, detail))
 
     # the unchanged design must pass every named test first
+    # Each test gets a copy of its own, because the top-level tests rewrite their case files in the build folder.
+    def run_baseline(test):
+        base = os.path.join(WORK, "baseline-" + test)
+        copy_tree(base)
+        results, elapsed = run_make(base, test, None)
+        if not args.keep:
+            shutil.rmtree(base, ignore_errors=True)
+        passed = bool(results) and all(line.startswith("PASS ") for line in results)
+        return ("passed" if passed else "failed",
+                "; ".join(r for r in results if not r.startswith("PASS "))[:200] or "no result", elapsed)
+
     baseline = {}
     tests = sorted({t for r in pending for t in r["test"].split(",")})
-    if tests:
-        base = os.path.join(WORK, "baseline")
-        copy_tree(base)
-        for test in tests:
-            results, elapsed = run_make(base, test, None)
-            passed = bool(results) and all(line.startswith("PASS ") for line in results)
-            baseline[test] = ("passed" if passed else "failed", "; ".join(r for r in results if
-                                                                          not r.startswith("PASS "))[:200]
-                              or "no result", elapsed)
-            print("baseline %s: %s in %.0f s" % (test, baseline[test][0], elapsed))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, outcome in zip(tests, pool.map(run_baseline, tests)):
+            baseline[test] = outcome
+            print("baseline %s: %s in %.0f s" % (test, outcome[0], outcome[2]))
 
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
