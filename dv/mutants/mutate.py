@@ -26,8 +26,9 @@ TABLE_HEAD = [
 # Units whose folders hold simulation models rather than RTL
 NOT_UNITS = {"asap7"}
 
-# Statuses that need no run
+# Statuses that need no run, and those of rows that have left the table
 SETTLED = {"equivalent", "waived"}
+OUT_OF_TABLE = {"line gone", "no build"}
 WAIVER_LIMIT = 2
 
 DECLARATION = re.compile(
@@ -461,23 +462,91 @@ def copy_tree(destination):
                     ignore=lambda folder, names: [n for n in names if folder == ROOT and n in ("build", ".git")])
 
 
-def locate(row, lines):
-    """Index of the row's line in the current file, or None if it is gone."""
-    number = int(row["line"])
-    if 0 < number <= len(lines) and lines[number - 1].strip() == row["old"]:
-        return number - 1
-    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-    if len(matches) > 1:
+def squeeze(text):
+    """A line without any whitespace, so that a reformatted line still matches its row."""
+    return re.sub(r"\s+", "", text)
+
+
+def matches_in(row, path):
+    """Indexes of the lines of one file that hold the row's old text and still offer its fault."""
+    full = os.path.join(ROOT, path)
+    if not os.path.exists(full):
+        return []
+    with open(full, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    # the text as recorded first, and only then as reformatted
+    found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        found = [i for i, text in enumerate(lines) if squeeze(text) == squeeze(row["old"])]
+    if len(found) > 1:
         # Where the text repeats, keep the lines that still offer the row's fault with its operator, which tells a
         # reset value from the same assignment elsewhere.
-        path = os.path.join(ROOT, row["file"])
         offered = set()
-        for found, text, _, options in candidates(path):
-            for operator, start, end, replacement in options:
-                if operator == row["operator"] and (text[:start] + replacement + text[end:]).strip() == row["new"]:
-                    offered.add(found - 1)
-        matches = [i for i in matches if i in offered]
-    return matches[0] if len(matches) == 1 else None
+        for number, text, _, options in candidates(path):
+            for operator, begin, finish, replacement in options:
+                if operator == row["operator"] and squeeze(text[:begin] + replacement + text[finish:]) == \
+                        squeeze(row["new"]):
+                    offered.add(number - 1)
+        found = [i for i in found if i in offered]
+    return found
+
+
+def relocate_row(row):
+    """Where the row's line is now: (verdict, file, line number, detail).
+
+    The verdict is "in place", "moved", "gone" or "ambiguous". The recorded file is searched first, then the other
+    files of the row's unit, and only a single match moves the row."""
+    path = row["file"]
+    number = int(row["line"])
+    full = os.path.join(ROOT, path)
+    if os.path.exists(full):
+        with open(full, encoding="utf-8") as handle:
+            lines = handle.read().split("\n")
+        if 0 < number <= len(lines) and squeeze(lines[number - 1]) == squeeze(row["old"]):
+            return "in place", path, number, ""
+    found = matches_in(row, path)
+    if len(found) == 1:
+        return "moved", path, found[0] + 1, "%s:%s -> %s:%d" % (path, row["line"], path, found[0] + 1)
+    if len(found) > 1:
+        return "ambiguous", path, number, "%s holds the line %d times (lines %s)" % (
+            path, len(found), ", ".join(str(i + 1) for i in found))
+    others = [(f, i) for f in rtl_files([row["unit"]]) if f != path for i in matches_in(row, f)]
+    if len(others) == 1:
+        moved_to, index = others[0]
+        return "moved", moved_to, index + 1, "%s:%s -> %s:%d" % (path, row["line"], moved_to, index + 1)
+    if others:
+        return "ambiguous", path, number, "the unit holds the line %d times (%s)" % (
+            len(others), ", ".join("%s:%d" % (f, i + 1) for f, i in others))
+    return "gone", path, number, "no file of rtl/%s holds: %s" % (row["unit"], row["old"])
+
+
+def relocate(args):
+    """Find every row's line in the current RTL and, with --write, record where it moved."""
+    rows = read_table(args.table)
+    units = {u for u in (args.units or "").split(",") if u}
+    problems = 0
+    moved = 0
+    for row in rows:
+        if (units and row["unit"] not in units) or row["status"] in OUT_OF_TABLE:
+            continue
+        verdict, path, number, detail = relocate_row(row)
+        if verdict == "in place":
+            continue
+        print("%s %-9s %s" % (row["id"], verdict, detail))
+        if verdict == "moved":
+            moved += 1
+            if args.write:
+                row["file"] = path
+                row["line"] = str(number)
+        else:
+            problems += 1
+            if verdict == "gone" and args.write:
+                row["status"] = "line gone"
+    if args.write:
+        write_table(args.table, rows)
+    print("relocate: %d rows moved%s, %d gone or ambiguous" % (moved, " and recorded" if args.write else "",
+                                                               problems))
+    return 1 if problems else 0
 
 
 def run_make(folder, test, timeout):
@@ -521,14 +590,14 @@ def judge(results):
 
 def run_mutant(row, baseline, keep):
     folder = os.path.join(WORK, row["id"])
-    path = os.path.join(ROOT, row["file"])
-    if not os.path.exists(path):
-        return "line gone", "no file %s" % row["file"]
-    with open(path, encoding="utf-8") as handle:
+    where, path, number, detail = relocate_row(row)
+    if where == "gone":
+        return "line gone", detail
+    if where == "ambiguous":
+        return "ambiguous", detail
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    index = locate(row, lines)
-    if index is None:
-        return "line gone", "%s no longer holds: %s" % (row["file"], row["old"])
+    index = number - 1
     for test in row["test"].split(","):
         if baseline[test][0] != "passed":
             return "error", "%s fails without the mutant: %s" % (test, baseline[test][1])
@@ -537,7 +606,7 @@ def run_mutant(row, baseline, keep):
     original = lines[index]
     indent = original[:len(original) - len(original.lstrip())]
     lines[index] = indent + row["new"]
-    with open(os.path.join(folder, row["file"]), "w", encoding="utf-8") as handle:
+    with open(os.path.join(folder, path), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
 
     results = []
@@ -577,8 +646,8 @@ def run(args):
                 fields = line.split("\t")
                 if len(fields) == len(COLUMNS) and not line.startswith("#"):
                     row = dict(zip(COLUMNS, fields))
-                    known.add(tuple(row[c] for c in ("id", "file", "old", "new", "test")))
-            fresh = [r["id"] for r in chosen if tuple(r[c] for c in ("id", "file", "old", "new", "test")) not in known]
+                    known.add(tuple(row[c] for c in ("id", "unit", "old", "new", "test")))
+            fresh = [r["id"] for r in chosen if tuple(r[c] for c in ("id", "unit", "old", "new", "test")) not in known]
             if fresh:
                 print("mutants: %s not committed yet, and the table is committed before any run" % ", ".join(fresh))
                 return 1
@@ -587,25 +656,37 @@ def run(args):
     if len(waived) > WAIVER_LIMIT:
         print("mutants: %d rows are waived, more than %d" % (len(waived), WAIVER_LIMIT))
         return 1
-    pending = [r for r in chosen if r["status"] not in SETTLED]
+    pending = [r for r in chosen if r["status"] not in SETTLED | OUT_OF_TABLE]
     for row in chosen:
-        if row["status"] in SETTLED:
+        if row["status"] in OUT_OF_TABLE:
+            print("%s %-9s %s:%s, out of the table" % (row["id"], row["status"], row["file"], row["line"]))
+        elif row["status"] in SETTLED:
             print("%s %-9s %s:%s, taken as settled in the table" % (row["id"], row["status"], row["file"],
                                                                    row["line"]))
 
+    moved = [(r["id"], relocate_row(r)) for r in pending]
+    for row_id, (where, _, _, detail) in moved:
+        if where == "moved":
+            print("%s moved     %s (mutate.py relocate --write records it)" % (row_id, detail))
+
     # the unchanged design must pass every named test first
+    # Each test gets a copy of its own, because the top-level tests rewrite their case files in the build folder.
+    def run_baseline(test):
+        base = os.path.join(WORK, "baseline-" + test)
+        copy_tree(base)
+        results, elapsed = run_make(base, test, None)
+        if not args.keep:
+            shutil.rmtree(base, ignore_errors=True)
+        passed = bool(results) and all(line.startswith("PASS ") for line in results)
+        return ("passed" if passed else "failed",
+                "; ".join(r for r in results if not r.startswith("PASS "))[:200] or "no result", elapsed)
+
     baseline = {}
     tests = sorted({t for r in pending for t in r["test"].split(",")})
-    if tests:
-        base = os.path.join(WORK, "baseline")
-        copy_tree(base)
-        for test in tests:
-            results, elapsed = run_make(base, test, None)
-            passed = bool(results) and all(line.startswith("PASS ") for line in results)
-            baseline[test] = ("passed" if passed else "failed", "; ".join(r for r in results if
-                                                                          not r.startswith("PASS "))[:200]
-                              or "no result", elapsed)
-            print("baseline %s: %s in %.0f s" % (test, baseline[test][0], elapsed))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, outcome in zip(tests, pool.map(run_baseline, tests)):
+            baseline[test] = outcome
+            print("baseline %s: %s in %.0f s" % (test, outcome[0], outcome[2]))
 
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -619,14 +700,14 @@ def run(args):
 
     if args.record:
         for row in rows:
-            if row["id"] in verdicts:
+            if row["id"] in verdicts and verdicts[row["id"]] != "ambiguous":
                 row["status"] = verdicts[row["id"]]
         write_table(args.table, rows)
 
     counts = {}
     for verdict in verdicts.values():
         counts[verdict] = counts.get(verdict, 0) + 1
-    settled = len(chosen) - len(pending)
+    settled = len([r for r in chosen if r["status"] in SETTLED])
     summary = ", ".join("%d %s" % (n, v) for v, n in sorted(counts.items()))
     print("mutants: %d rows, %s%s" % (len(chosen), summary or "none run",
                                       ", %d settled in the table" % settled if settled else ""))
@@ -687,17 +768,18 @@ def prove(args):
     proved = []
     for row in chosen:
         folder = os.path.join(WORK, row["id"] + "-eqy")
-        path = os.path.join(ROOT, row["file"])
+        where, source, number, detail = relocate_row(row)
+        if where in ("gone", "ambiguous"):
+            print("%s %s: %s" % (row["id"], where, detail))
+            continue
+        path = os.path.join(ROOT, source)
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().split("\n")
-        index = locate(row, lines)
-        if index is None:
-            print("%s line gone: %s" % (row["id"], row["old"]))
-            continue
+        index = number - 1
         copy_tree(os.path.join(folder, "gate"))
         original = lines[index]
         lines[index] = original[:len(original) - len(original.lstrip())] + row["new"]
-        with open(os.path.join(folder, "gate", row["file"]), "w", encoding="utf-8") as handle:
+        with open(os.path.join(folder, "gate", source), "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
         top = module_of(path)
         config = os.path.join(folder, "mutant.eqy")
@@ -724,6 +806,201 @@ def prove(args):
                 row["status"] = "equivalent"
         write_table(args.table, rows)
     return 0 if len(proved) == len(chosen) else 1
+
+
+def row_block(text, index):
+    """Lines, code, bounds, target and target pattern of the combinational block around line index, or None."""
+    lines = text.split("\n")
+    code = strip_comments(lines)
+    bounds = block_bounds(code, index, COMBINATIONAL)
+    if bounds is None:
+        return None
+    target = target_name(code[index])
+    return lines, code, bounds[0], bounds[1], target, re.compile(r"\b%s\b" % re.escape(target))
+
+
+def shadow_module(text, index, new_line):
+    """The module with a second copy of the combinational block around line index, mutated and driving a new output.
+
+    The copy drives TARGET_mutant, where TARGET is the output that the block assigns. The module's own outputs and
+    state are left as they are, so a miter can feed TARGET and TARGET_mutant to two copies of the logic downstream
+    while both share this module's state. That holds only if TARGET is an output that nothing in the module reads,
+    and this is checked here. None is returned if the block does not fit."""
+    found = row_block(text, index)
+    if found is None:
+        return None
+    lines, code, first, last, target, pattern = found
+    declaration = [i for i, line in enumerate(code) if re.match(r"^\s*output\s+reg\b.*\b%s\s*;" % re.escape(target),
+                                                                  line)]
+    header = [i for i, line in enumerate(code) if re.match(r"^\s*%s\s*,\s*$" % re.escape(target), line)]
+    readers = [i for i, line in enumerate(code) if pattern.search(line) and not first <= i <= last
+               and i not in declaration and i not in header]
+    if len(declaration) != 1 or len(header) != 1 or readers:
+        return None
+    block = lines[first:last + 1]
+    block[index - first] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + new_line
+    block = [pattern.sub(target + "_mutant", line) for line in block]
+    result = lines[:last + 1] + [""] + block + lines[last + 1:]
+    result.insert(declaration[0] + 1, pattern.sub(target + "_mutant", lines[declaration[0]]))
+    result.insert(header[0] + 1, pattern.sub(target + "_mutant", lines[header[0]]))
+    return "\n".join(result)
+
+
+def block_bounds(code, index, opener):
+    """First and last line of the always block of kind opener around line index, or None."""
+    first = index
+    while first >= 0 and not re.match(opener, code[first]):
+        first -= 1
+    if first < 0:
+        return None
+    indent = len(code[first]) - len(code[first].lstrip())
+    last = first + 1
+    while last < len(code) and not (code[last].strip() == "end" and len(code[last]) - len(code[last].lstrip()) ==
+                                    indent):
+        last += 1
+    return (first, last) if last < len(code) and first < index < last else None
+
+
+COMBINATIONAL = r"^\s*always\s*@\s*(\*|\(\s*\*\s*\))\s*begin\s*$"
+CLOCKED = r"^\s*always\s*@\s*\(\s*posedge\s+clk\s*\)\s*begin\s*$"
+
+
+def shadow_registers(text, index, new_line):
+    """The module with a mutated copy of the combinational block around line index, and a copy of the one clocked
+    block that reads its target, reduced to the registers that take the target in, renamed NAME_mutant.
+
+    The copies start equal to the originals, and an assertion states that they stay equal. If it holds, the mutated
+    module holds the same registers as the original in every cycle. None is returned if the lines do not fit."""
+    found = row_block(text, index)
+    if found is None:
+        return None
+    lines, code, first, last, target, pattern = found
+    declarations = [i for i, line in enumerate(code) if re.match(r"^\s*reg\b.*\b%s\s*;" % re.escape(target), line)]
+    readers = [i for i, line in enumerate(code) if pattern.search(line) and not first <= i <= last
+               and i not in declarations]
+    if len(declarations) != 1 or not readers:
+        return None
+    clocked = block_bounds(code, readers[0], CLOCKED)
+    if clocked is None or any(not clocked[0] < i < clocked[1] for i in readers):
+        return None
+
+    # registers of the clocked block that take the target in, directly or through each other
+    assigned = {}
+    for i in range(clocked[0] + 1, clocked[1]):
+        match = re.match(r"^\s*([A-Za-z_]\w*)\s*<=\s*(.*);\s*$", code[i])
+        if match:
+            assigned.setdefault(match.group(1), []).append(i)
+    taken = set()
+    changed = True
+    while changed:
+        changed = False
+        for name, places in assigned.items():
+            if name in taken:
+                continue
+            if any(pattern.search(code[i]) or any(re.search(r"\b%s\b" % t, code[i].split("<=", 1)[1])
+                                                   for t in taken) for i in places):
+                taken.add(name)
+                changed = True
+    register_declarations = {}
+    for name in taken:
+        found = [i for i, line in enumerate(code) if re.match(r"^\s*reg\b[^;]*\b%s\s*;" % name, line)]
+        if len(found) != 1:
+            return None
+        register_declarations[name] = found[0]
+
+    def rename(line):
+        line = pattern.sub(target + "_mutant", line)
+        for name in taken:
+            line = re.sub(r"\b%s\b" % name, name + "_mutant", line)
+        return line
+
+    combinational = lines[first:last + 1]
+    combinational[index - first] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + new_line
+    combinational = [pattern.sub(target + "_mutant", line) for line in combinational]
+    sequential = []
+    for i in range(clocked[0], clocked[1] + 1):
+        match = re.match(r"^\s*([A-Za-z_]\w*)\s*<=", code[i])
+        if match and match.group(1) not in taken:
+            continue
+        sequential.append(rename(lines[i]))
+    checks = ["  // the copies start equal and must stay equal", "  reg shadow_started = 1'b0;", "",
+              "  always @(posedge clk) begin", "    shadow_started <= 1'b1;", "  end", "",
+              "  always @* begin", "    if (!shadow_started) begin"]
+    checks += ["      assume (%s_mutant == %s);" % (n, n) for n in sorted(taken)]
+    checks += ["    end else begin"] + ["      assert (%s_mutant == %s);" % (n, n) for n in sorted(taken)]
+    checks += ["    end", "  end"]
+    added = [rename(lines[declarations[0]])] + [rename(lines[register_declarations[n]]) for n in sorted(taken)]
+    added += [""] + combinational + [""] + sequential + [""] + checks + [""]
+    end = max(i for i, line in enumerate(code) if re.match(r"^\s*endmodule\b", line))
+    return "\n".join(lines[:end] + added + lines[end:])
+
+
+def miter(args):
+    """Prove a row equivalent from reset with SymbiYosys, on a miter of the design against its mutated logic."""
+    rows = read_table(args.table)
+    chosen = [r for r in rows if r["id"] == args.id]
+    if not chosen:
+        print("mutants: no row %s in %s, so nothing was proved" % (args.id, os.path.relpath(args.table, ROOT)))
+        return 1
+    row = chosen[0]
+    where, source, number, detail = relocate_row(row)
+    if where in ("gone", "ambiguous"):
+        print("%s %s: %s" % (row["id"], where, detail))
+        return 1
+    folder = os.path.join(WORK, row["id"] + "-miter")
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+
+    # the module with the mutated copy of the row's block beside the unchanged one, under its own name
+    with open(os.path.join(ROOT, source), encoding="utf-8") as handle:
+        text = handle.read()
+    module = module_of(os.path.join(ROOT, source))
+    if args.harness:
+        shadow = shadow_module(text, number - 1, row["new"])
+        shape = "a combinational block that drives an output read nowhere else"
+    else:
+        shadow = shadow_registers(text, number - 1, row["new"])
+        shape = "a combinational block whose target is read in one clocked block"
+    if shadow is None:
+        print("%s: the line does not sit in %s in %s, so no shadow copy can be built" % (row["id"], shape, source))
+        return 1
+    shadow = re.sub(r"^(\s*module\s+)%s\b" % module, r"\g<1>%s_shadow" % module, shadow, count=1, flags=re.M)
+    mutant = os.path.join(folder, "%s_shadow.v" % module)
+    with open(mutant, "w", encoding="utf-8") as handle:
+        handle.write(shadow)
+
+    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    includes = sorted({os.path.join(ROOT, os.path.dirname(f)) for f in files})
+    boxed = {module_of(os.path.join(ROOT, b)) for b in args.box}
+    sources = [os.path.join(ROOT, f) for f in files if f.endswith(".v") and module_of(os.path.join(ROOT, f)) not in
+               boxed] + [os.path.join(ROOT, b) for b in args.box] + [mutant]
+    if args.harness:
+        sources.append(os.path.join(ROOT, args.harness))
+    top = args.top or module + "_shadow"
+    config = os.path.join(folder, "miter.sby")
+    with open(config, "w", encoding="utf-8") as handle:
+        handle.write("[options]\nmode %s\n%s\n" % (args.mode, "depth %d\n" % args.depth if args.depth else ""))
+        handle.write("[engines]\n%s\n\n" % args.engine)
+        # A boxed module's outputs become free inputs, which the shared copy and its shadow both see.
+        handle.write("[script]\nread_slang %s %s --top %s %s\n%sprep -flatten -top %s\nmemory_map\nopt -fast\n" % (
+            " ".join("-I %s" % i for i in includes), " ".join("-G %s" % p for p in args.params), top,
+            " ".join(sources), "cutpoint -blackbox\n" if args.box else "", top))
+    started = time.time()
+    result = subprocess.run(["sby", "-f", "-d", os.path.join(folder, "work"), config], capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"), cwd=folder)
+    with open(os.path.join(folder, "sby.log"), "w", encoding="utf-8") as handle:
+        handle.write(result.stdout + result.stderr)
+    passed = result.returncode == 0 and re.search(r"DONE \(PASS", result.stdout) is not None
+    print("%s %s (sby %s%s, %s, exit %d, %.0f s), %s:%d %s -> %s, %s" % (
+        row["id"], "equivalent" if passed else "not proved", args.mode,
+        " depth %d" % args.depth if args.depth else "", args.engine, result.returncode, time.time() - started,
+        source, number, row["old"], row["new"], os.path.relpath(os.path.join(folder, "sby.log"), ROOT)))
+    if passed and args.record:
+        row["status"] = "equivalent"
+        write_table(args.table, rows)
+    return 0 if passed else 1
 
 
 def main():
@@ -753,12 +1030,30 @@ def main():
                              help="match only ports and registers, for a fault that changes internal nets")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
 
+    parse_miter = commands.add_parser("miter", help="prove a row equivalent from reset on a miter, with SymbiYosys")
+    parse_miter.add_argument("--id", required=True, help="row id")
+    parse_miter.add_argument("--harness", help="miter top, which instantiates MODULE_shadow; without it the shadow "
+                             "module checks its own copied registers")
+    parse_miter.add_argument("--top", help="module name of the miter top, MODULE_shadow by default")
+    parse_miter.add_argument("--box", nargs="*", default=[],
+                             help="files that declare a module as a black box, in place of its RTL")
+    parse_miter.add_argument("--mode", default="prove", choices=["prove", "bmc"])
+    parse_miter.add_argument("--depth", type=int, default=0, help="cycles after reset, for bmc or k-induction")
+    parse_miter.add_argument("--engine", default="abc pdr", help="SymbiYosys engine line")
+    parse_miter.add_argument("--params", nargs="*", default=[], help="parameters of the miter top, as NAME=VALUE")
+    parse_miter.add_argument("--record", action="store_true", help="write equivalent into the status column")
+
+    parse_relocate = commands.add_parser("relocate", help="find rows whose lines have moved")
+    parse_relocate.add_argument("--units", help="comma-separated units; all rows if left out")
+    parse_relocate.add_argument("--write", action="store_true",
+                                help="record moved lines, and mark rows whose line is gone")
+
     parse_list = commands.add_parser("list", help="print the rows")
     parse_list.add_argument("--units")
 
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
-    return {"draw": draw, "run": run, "prove": prove, "list": show}[args.command](args)
+    return {"draw": draw, "run": run, "prove": prove, "relocate": relocate, "miter": miter, "list": show}[args.command](args)
 
 
 if __name__ == "__main__":
