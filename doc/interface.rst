@@ -637,19 +637,24 @@ Channel values. Each cell's class is its bin (the number of reads that returned 
 cell's bitline is set in the job's defect slot. A positive LLR favors 0. The cell's channel hard decision is 1 when its bin
 is at least ``(reads + 1) / 2`` (integer division), whatever its defect bit.
 
-Arithmetic. Posteriors (APP) are 8-bit signed and saturate to -127 to 127. Check messages are 6-bit signed with magnitude up
-to 31. ``sat`` saturates to -127 to 127. The offset ``b`` is ``DEC_OFFSET``.
+Arithmetic. Posteriors (APP) are 9-bit signed. Check messages are 6-bit signed with magnitude up to 31. Three fields of
+``DEC_OFFSET`` select the arithmetic of a decode: the offset ``b`` (bits 1:0), *scale* (bit 4) and *fine* (bit 5). With
+fine clear, ``A = 127`` and the channel gain ``g`` is 1. With fine set, ``A = 255`` and ``g = 2``. ``sat`` saturates to
+``-A`` to ``A``. The fields are sampled when a decode starts and hold for the whole decode. The reset value (``b = 1``,
+scale and fine clear) gives the arithmetic of an 8-bit APP.
 
-1. The APP of every cell starts at its channel LLR. The stored check messages of the first iteration are taken as zero.
+1. The APP of every cell starts at ``g`` times its channel LLR. The stored check messages of the first iteration are
+   taken as zero.
 2. Layers run 0 to 15 in every iteration. Pass 1 of layer ``l`` visits its 36 circulants in pass-1 order ``p = 0 .. 35``. For
    row ``r``, ``Q[p] = sat(APP[cell] - R_old[p])``.
 3. For each row: ``m1`` and ``m2`` are the smallest and second-smallest ``|Q[p]|``, ``i`` is the first ``p`` where ``|Q[p]| =
    m1`` (the strictly smaller value wins, ties keep the earlier), ``S`` is the XOR of the signs of ``Q[p]`` (``Q < 0`` is
    1), and each edge keeps its own sign.
-4. Pass 2 writes ``APP[cell] = sat(Q[p] + R_new[p])``, where ``R_new[p]`` has magnitude ``min(max(m - b, 0), 31)``, with
-   ``m = m2`` when ``p = i`` and ``m1`` otherwise, and negative sign when ``S`` XOR the sign of ``Q[p]`` is 1. The same
-   magnitudes and signs are ``R_old`` in the next iteration. Pass 2 may write in another order than pass 1. The result is
-   the same.
+4. Pass 2 writes ``APP[cell] = sat(Q[p] + R_new[p])``, where ``R_new[p]`` has magnitude ``min(max(s - b, 0), 31)`` and
+   negative sign when ``S`` XOR the sign of ``Q[p]`` is 1. Here ``m = m2`` when ``p = i`` and ``m1`` otherwise, and ``s =
+   m`` with scale clear or ``s = floor(3 m / 4)``, that is ``(m + 2 m) >> 2``, with scale set. For example, with scale set
+   and ``b = 0`` a minimum of 10 gives a magnitude of 7, and a minimum of 255 gives 31. The same magnitudes and signs are
+   ``R_old`` in the next iteration. Pass 2 may write in another order than pass 1. The result is the same.
 5. An iteration *holds* when every row, on the APP values read in its pass 1, has an even number of negative values, and no
    APP value written in pass 2 has a sign different from the value read in pass 1. A value of 0 counts as positive.
 6. The decode stops after the first iteration that holds (converged, iterations = its number) or after the iteration limit
@@ -789,7 +794,7 @@ register and a refused table write. Every access takes at least one wait state.
      - ``DEC_OFFSET``
      - RW
      - 0x1
-     - 1:0 min-sum offset ``b``
+     - 1:0 min-sum offset ``b``, 4 scale, 5 fine (Decoding)
    * - 0x038
      - ``FLAT_LIMIT``
      - RW

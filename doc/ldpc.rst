@@ -9,6 +9,16 @@ adds them to the kept Q values, rotates them back and writes the APP memory. Pas
 layer reads, so both ports of the APP memory are busy every cycle and an iteration takes 576 cycles when nothing stalls.
 The arithmetic is the one of the Decoding section of the specification, bit for bit.
 
+Posteriors and Q values are 9 bits wide, and check messages stay at 6 bits. The ``DEC_OFFSET`` fields are taken into the
+command register when a decode starts. With *fine* set, initialization writes each channel LLR shifted left by one and the
+saturation limit of pass 1 and pass 2 is 255, otherwise it is 127. With *scale* set, the stage that applies the offset
+first replaces each row minimum ``m`` by ``(m + 2 m) >> 2``. The target runs use offset 0 with both bits set. On the
+stressed set this arithmetic decodes 293 of 300 pages from the bound's own 7-read input, where the plain 8-bit arithmetic
+decodes 272 (``python3 -m erf_model oracle``, see the calibration rules). A wider check message, a wider APP alone or
+another offset, constant or per iteration, gains nothing there. The misses of plain offset min-sum are pages near the
+decoding threshold, which the floating-point decoder still corrects from the same rounded table, so the loss is the
+min-sum approximation and not the 5-bit input.
+
 A decode goes through these phases:
 
 .. list-table::
@@ -111,14 +121,14 @@ All memories sit behind the common RAM wrappers and read one cycle after the req
      - at Z = 256
      - use
    * - APP
-     - 144 x 8Z
-     - 144 x 512
-     - 144 x 2048
+     - 144 x 9Z
+     - 144 x 576
+     - 144 x 2304
      - one read (pass 1, final pass) and one write (initialization, pass 2) per cycle
    * - Q store
-     - 72 x (9Z + 8 + log2 Z)
-     - 72 x 590
-     - 72 x 2320
+     - 72 x (10Z + 8 + log2 Z)
+     - 72 x 654
+     - 72 x 2576
      - Q, the sign of the APP value read, block column and shift of each circulant of the two layers in flight
    * - check state
      - 16 x 17Z
@@ -140,6 +150,12 @@ All memories sit behind the common RAM wrappers and read one cycle after the req
      -
      -
      - pass-1 position written in each pass-2 slot
+
+The ninth APP bit grows the two widest memories and nothing else. At Z = 256 the APP memory takes 72 tiles of 128 x 64 in
+nine slices of 256 bits, against 64 tiles with 8-bit values, and the Q store takes 41 tiles instead of 37. The check
+state and the edge signs keep their widths, because the scale acts before the 5-bit clamp. A word of 9Z bits is a multiple
+of 256 only at Z = 256, so at the smaller sizes the slices are cut at whole 64-bit tile columns, four columns to a slice and
+the rest in a last, narrower slice (at Z = 64, slices of 256, 256 and 64 bits, 18 tiles against 16).
 
 The check state of a layer is read once, at the first circulant of the layer, and stays on the RAM output for all 36
 circulants. The old message of row ``r`` at position ``p`` is then the stored second magnitude when ``p`` is the stored
@@ -167,7 +183,7 @@ Pass 1 takes a circulant at issue (cycle ``t``) and needs no stall after it:
    * - t + 4
      - row minima, index and sign product updated. Q and the new edge sign written
    * - t + 5
-     - after the last circulant: offset and clamp, new check state to pass 2
+     - after the last circulant: scale, offset and clamp, new check state to pass 2
    * - t + 6
      - new check state written to the check memory
 
@@ -308,6 +324,12 @@ iteration of every case. On the shipped table it is exactly 576 at Z = 64, 128 a
 converge in three iterations take 2,076 cycles from command to result (hard input at Z = 64 and 256). The figures come from
 ``make test-ldpc_dec`` and the other ``ldpc_dec`` tests, whose logs (``build/test/ldpc_dec*/seed*.log``) print one line per
 case with iterations, cycles per iteration and stall cycles.
+
+These figures were measured on the decoder with 8-bit posteriors. The wider values and the scale leave the counts as they
+are, as long as the scale fits in the stage that applies the offset (one 10-bit add before the subtract). If that
+stage has to be split, pass 2 starts one cycle later. The shipped table still runs without a stall at pipeline depth 10
+and 11 (``python3 -m erf_model code`` prints the stalls per depth), so an iteration stays at 576 cycles and ten iterations
+end about 5,912 cycles after the command, inside the 6,400 cycles of the target.
 
 Timing
 ------

@@ -7,8 +7,14 @@ import numpy as np
 from .code import LAYERS, PER_LAYER
 
 APP_MAX = 127
+APP_MAX_FINE = 255
 MSG_MAX = 31
 CLASSES = 16
+
+# DEC_OFFSET fields
+OFFSET_MASK = 0x3
+SCALE_BIT = 4
+FINE_BIT = 5
 
 
 @dataclass
@@ -55,19 +61,32 @@ def _checksum_line(iteration, layer, app, columns, z):
             f"{int((app < 0).sum()):d} {per_column}")
 
 
-def decode(code, table, classes, defect=None, reads=1, limit=30, offset=1, early_limit=None, trace=False):
+def check_magnitude(m, offset, scaled):
+    """Check-message magnitude from a row minimum: optionally floor(3 m / 4), then the offset, then the 5-bit clamp."""
+    if scaled:
+        m = (m + (m << 1)) >> 2
+    return np.clip(m - offset, 0, MSG_MAX)
+
+
+def decode(code, table, classes, defect=None, reads=1, limit=30, offset=1, early_limit=None, trace=False,
+           scaled=False, fine=False):
     """Decode one codeword.
 
     classes: per-cell class 0..15. defect: per-cell bool. early_limit: stop after the first iteration when the
     first syndrome weight exceeds it (the dead-die escalation), even when that iteration holds. The result then has
-    escalated set, converged False, iterations 1, and the channel hard decisions as decisions.
+    escalated set, converged False, iterations 1, and the channel hard decisions as decisions. scaled and fine are
+    the SCALE and FINE bits of DEC_OFFSET: check magnitudes scaled by 3/4, and channel LLRs doubled into APP values
+    that saturate at 255 instead of 127.
     """
     if not 1 <= limit <= 30:
         raise ValueError("iteration limit 1 to 30")
     z = code.z
+    app_max = APP_MAX_FINE if fine else APP_MAX
     classes = np.asarray(classes, dtype=np.int64)
     hard = hard_decisions(classes, reads)
     app = channel_llr(table, classes, defect).astype(np.int16)
+    if fine:
+        app = app << 1
     index = code.cell_index()
     first_weight = int(code.syndrome(hard).sum())
 
@@ -82,23 +101,23 @@ def decode(code, table, classes, defect=None, reads=1, limit=30, offset=1, early
         for layer in range(LAYERS):
             cells = index[layer]
             read = app[cells]
-            q = np.clip(read - messages[layer], -APP_MAX, APP_MAX)
+            q = np.clip(read - messages[layer], -app_max, app_max)
 
             # row minimum, runner-up and sign
             magnitude = np.abs(q)
             first = np.argmin(magnitude, axis=0)
             m1 = np.take_along_axis(magnitude, first[None, :], axis=0)[0]
             masked = magnitude.copy()
-            np.put_along_axis(masked, first[None, :], APP_MAX + 1, axis=0)
+            np.put_along_axis(masked, first[None, :], app_max + 1, axis=0)
             m2 = masked.min(axis=0)
             negative = q < 0
             row_sign = np.bitwise_xor.reduce(negative, axis=0)
 
             # new messages and write-back
             chosen = np.where(positions == first[None, :], m2[None, :], m1[None, :])
-            size = np.clip(chosen - offset, 0, MSG_MAX).astype(np.int16)
+            size = check_magnitude(chosen, offset, scaled).astype(np.int16)
             new = np.where(row_sign[None, :] ^ negative, -size, size)
-            written = np.clip(q + new, -APP_MAX, APP_MAX).astype(np.int16)
+            written = np.clip(q + new, -app_max, app_max).astype(np.int16)
             messages[layer] = new
             app[cells] = written
 
@@ -132,3 +151,9 @@ def write_trace(result, path):
     with open(path, "w") as handle:
         handle.write("# iteration layer app_sum negatives column_sums_in_pass1_order\n")
         handle.writelines(line + "\n" for line in result.trace)
+
+
+def register_arithmetic(value):
+    """Decoder arguments from a DEC_OFFSET value."""
+    return {"offset": value & OFFSET_MASK, "scaled": bool((value >> SCALE_BIT) & 1),
+            "fine": bool((value >> FINE_BIT) & 1)}

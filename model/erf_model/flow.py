@@ -604,7 +604,7 @@ class Engine:
 
     def _run_decode(self, state, table, classes, defect, reads, limit, early_limit):
         result = decoder.decode(self.code(), table, classes, defect, reads=reads, limit=limit,
-                                offset=self.regs["DEC_OFFSET"], early_limit=early_limit)
+                                early_limit=early_limit, **decoder.register_arithmetic(self.regs["DEC_OFFSET"]))
         state.decodes += 1
         state.iterations = result.iterations
         state.c01, state.c10 = result.c01, result.c10
@@ -636,8 +636,8 @@ class Engine:
             defect = self.regs.defect[job["defect"] - 1]
         first = state.first_weight is None
         result = decoder.decode(self.code(), self._table(state, select, neighbor), classes, defect, reads=held.reads,
-                                limit=fields["iter"], offset=self.regs["DEC_OFFSET"],
-                                early_limit=self.regs["SYND_LIMIT"] if first else None)
+                                limit=fields["iter"], early_limit=self.regs["SYND_LIMIT"] if first else None,
+                                **decoder.register_arithmetic(self.regs["DEC_OFFSET"]))
         state.decodes += 1
         state.iterations = result.iterations
         state.c01, state.c10 = result.c01, result.c10

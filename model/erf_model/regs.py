@@ -120,7 +120,7 @@ class Registers:
             elif address == TABLE_VALID:
                 data &= 0xFF
             elif address == DEC_OFFSET:
-                data &= 3
+                data &= 0x33
             else:
                 data &= 0xFFFF
             self.registers[address] = data

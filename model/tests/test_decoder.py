@@ -7,14 +7,16 @@ import numpy as np
 from erf_model import decoder, encode
 
 
-def scalar_decode(c, table, classes, defect, reads, limit, offset):
+def scalar_decode(c, table, classes, defect, reads, limit, offset, scaled=False, fine=False):
     """Row-by-row reading of the decoding rules, kept apart from the vectorized model."""
     z = c.z
     signed = [v - 32 if v >= 16 else v for v in (int(t) & 31 for t in table)]
-    app = [0 if defect[i] else signed[int(classes[i])] for i in range(c.n)]
+    gain = 2 if fine else 1
+    limit_app = 255 if fine else 127
+    app = [0 if defect[i] else gain * signed[int(classes[i])] for i in range(c.n)]
     hard = [1 if (int(classes[i]) & 7) >= (reads + 1) // 2 else 0 for i in range(c.n)]
     stored = {}
-    sat = lambda v: max(-127, min(127, v))
+    sat = lambda v: max(-limit_app, min(limit_app, v))
     result_iterations, converged = limit, False
     for iteration in range(1, limit + 1):
         holds = True
@@ -34,6 +36,8 @@ def scalar_decode(c, table, classes, defect, reads, limit, offset):
                 new = []
                 for p in range(36):
                     m = m2 if p == first else m1
+                    if scaled:
+                        m = (3 * m) // 4
                     size = min(max(m - offset, 0), 31)
                     new.append(-size if sign ^ (q[p] < 0) else size)
                 stored[(layer, r)] = new
@@ -57,17 +61,40 @@ class BitExact(unittest.TestCase):
         c = enc.code
         word = enc.encode_page(encode.random_page(64, rng))
         table = np.array([11, 6, 3, 1, -1, -3, -7, -16] + [0] * 8)
-        for offset, limit in ((1, 3), (0, 2), (3, 2)):
+        for offset, limit, scaled, fine in ((1, 3, False, False), (0, 2, False, False), (3, 2, False, False),
+                                            (0, 3, True, True), (1, 2, True, False), (2, 2, False, True)):
             # soft-7 style bins from a noisy channel, some cells on defective bitlines
             truth_bin = np.where(word == 1, 5, 2)
             bins = np.clip(truth_bin + rng.integers(-3, 4, c.n), 0, 7)
             defect = rng.random(c.n) < 0.01
-            fast = decoder.decode(c, table, bins, defect, reads=7, limit=limit, offset=offset)
-            converged, iterations, app, hard = scalar_decode(c, table, bins, defect, 7, limit, offset)
+            fast = decoder.decode(c, table, bins, defect, reads=7, limit=limit, offset=offset, scaled=scaled, fine=fine)
+            converged, iterations, app, hard = scalar_decode(c, table, bins, defect, 7, limit, offset, scaled, fine)
             self.assertEqual(fast.converged, converged)
             self.assertEqual(fast.iterations, iterations)
             self.assertEqual(fast.app.tolist(), app)
             self.assertEqual(fast.hard.tolist(), hard)
+
+
+class Arithmetic(unittest.TestCase):
+    def test_register_fields(self):
+        self.assertEqual(decoder.register_arithmetic(0x1), {"offset": 1, "scaled": False, "fine": False})
+        self.assertEqual(decoder.register_arithmetic(0x32), {"offset": 2, "scaled": True, "fine": True})
+
+    def test_scaled_magnitude(self):
+        minima = np.arange(0, 256)
+        self.assertEqual(decoder.check_magnitude(minima, 0, True).tolist(), [min(3 * m // 4, 31) for m in minima])
+        self.assertEqual(decoder.check_magnitude(minima, 2, False).tolist(), [min(max(m - 2, 0), 31) for m in minima])
+
+    def test_fine_range(self):
+        # every check of an all-zero word adds up to 31, so the doubled channel value of 30 passes 127 in one iteration
+        enc = encode.encoder(64)
+        word = np.zeros(enc.code.n, dtype=np.int64)
+        fine = decoder.decode(enc.code, [15] + [0] * 15, word, limit=1, offset=0, fine=True)
+        plain = decoder.decode(enc.code, [15] + [0] * 15, word, limit=1, offset=0)
+        self.assertTrue(fine.converged)
+        self.assertGreater(int(fine.app.max()), 127)
+        self.assertLessEqual(int(fine.app.max()), 255)
+        self.assertLessEqual(int(plain.app.max()), 127)
 
 
 class Behaviour(unittest.TestCase):
