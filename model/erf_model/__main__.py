@@ -146,6 +146,33 @@ def command_targets(args):
     print(f"wrote {args.out}/adaptive, {args.out}/static and {args.out}/targets.json")
 
 
+def command_oracle(args):
+    chosen, verdicts = stressed.select(args.circ, workers=args.jobs)
+    print(f"stressed set at Z={args.circ}: {verdicts['selected']} pages from {verdicts['candidates']} candidates")
+    print("DEC_OFFSET  table scale  decoded  mean iterations  misses")
+    for arithmetic, scale in ((0x1, targets.CALIBRATION_SCALE), (0x10, targets.CALIBRATION_SCALE),
+                              (0x30, targets.CALIBRATION_SCALE), (0x10, targets.TABLE_SCALE),
+                              (0x30, targets.TABLE_SCALE)):
+        misses, iterations = targets.oracle(args.circ, chosen, arithmetic, scale, workers=args.jobs)
+        print(f"{arithmetic:#10x}  {scale:11.3f}  {len(chosen) - len(misses):7d}  {iterations:15.2f}  {misses}")
+
+
+def command_figures(args):
+    chosen, verdicts = stressed.select(args.circ, workers=args.jobs)
+    program = targets.PLAIN_PROGRAM if args.plain else None
+    scale = targets.CALIBRATION_SCALE if args.arithmetic == 0x1 else targets.TABLE_SCALE
+    for which in args.program:
+        description = targets.target_case(args.circ, chosen, verdicts, which, program, args.arithmetic, scale)
+        start = time.perf_counter()
+        result = targets.model_figures(description, workers=args.jobs)
+        histogram = " ".join(f"{reads}:{count}" for reads, count in result["read_histogram"].items())
+        print(f"Z={args.circ} {which}{' without the neighbor read' if args.plain else ''}, DEC_OFFSET "
+              f"{args.arithmetic:#x}, table scale {scale:.3f}: recovered {result['recovered']} "
+              f"({result['recovered_percent']} %), median reads {result['median_reads']}, reads {histogram}, "
+              f"{time.perf_counter() - start:.0f} s")
+        print(f"  misses {[(miss['tag'], miss['reason'], miss['reads']) for miss in result['misses']]}")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m erf_model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -207,6 +234,20 @@ def main(argv=None):
     p.add_argument("--jobs", type=int, default=2, help="worker processes")
     p.add_argument("--out", default="build/targets")
     p.set_defaults(handler=command_targets)
+
+    p = sub.add_parser("oracle", help="decode the stressed set from the bound's input in the bit-exact decoder")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--jobs", type=int, default=2, help="worker processes")
+    p.set_defaults(handler=command_oracle)
+
+    p = sub.add_parser("figures", help="recovery figures of the target programs in the flow model alone")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--jobs", type=int, default=2, help="worker processes")
+    p.add_argument("--program", nargs="+", default=["adaptive"], choices=list(targets.PROGRAMS))
+    p.add_argument("--plain", action="store_true", help="the adaptive program without the neighbor read")
+    p.add_argument("--arithmetic", type=lambda text: int(text, 0), default=targets.DECODER_ARITHMETIC,
+                   help="DEC_OFFSET of the run; 0x1 also takes the soft tables at the calibration scale")
+    p.set_defaults(handler=command_figures)
 
     args = parser.parse_args(argv)
     return args.handler(args) or 0

@@ -15,11 +15,11 @@ def _below(x, mean, sigma):
     return 0.5 * erfc((mean - x) / (sigma * np.sqrt(2.0)))
 
 
-def ideal_bin_llrs(page_type, center, delta, reads, pe_cycles=0, retention=0, coupling=0):
+def ideal_bin_llrs(page_type, center, delta, reads, pe_cycles=0, retention=0, coupling=0, neighbors=range(8)):
     """LLR of each bin for Gaussian states, log P(bin | 0) / P(bin | 1).
 
     The image holds rounded voltages, so a threshold T splits the continuous voltage at T - 0.5. Coupling is a
-    mixture over the eight equally likely states of wordline + 1.
+    mixture over the equally likely states of wordline + 1 given in neighbors, all eight by default.
     """
     offsets = nand.soft_offsets(center, delta, reads)
     cuts = sorted({nand.threshold(level, row[slot]) for row in offsets
@@ -32,7 +32,7 @@ def ideal_bin_llrs(page_type, center, delta, reads, pe_cycles=0, retention=0, co
     sigma = nand.sigmas(pe_cycles)
     bits = nand.STATE_BITS[:, page_type]
     likelihood = np.zeros((2, reads + 1))
-    for neighbor in range(nand.STATES):
+    for neighbor in neighbors:
         for state in range(nand.STATES):
             mean = means[state] + coupling * neighbor
             mass = _below(edges[1:], mean, sigma[state]) - _below(edges[:-1], mean, sigma[state])

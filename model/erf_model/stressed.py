@@ -184,7 +184,8 @@ def reference(description, limit=None, program=None):
         (result,), _ = engine.feed(flow.job_beats(job))
         completion = result.completion
         good = result.dram is not None and result.dram[1] == dies.expected_page(job)
-        rows.append({"tag": completion.tag, "outcome": completion.summary()["outcome"], "good": good,
+        summary = completion.summary()
+        rows.append({"tag": completion.tag, "outcome": summary["outcome"], "reason": summary["reason"], "good": good,
                      "reads": completion.reads, "decodes": completion.decodes})
     return rows
 

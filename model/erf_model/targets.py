@@ -7,7 +7,7 @@ import time
 
 import numpy as np
 
-from . import bp, calib, cases, code, flow, nand, regs, stressed
+from . import bp, calib, cases, code, decoder, encode, flow, nand, regs, stressed
 
 # firmware tables of the adaptive program, all from the erfc model of the typical die
 TYPICAL_WEAR = 4500
@@ -16,6 +16,16 @@ TYPICAL_COUPLING = 8
 ADAPTIVE_DELTA = 8
 ADAPTIVE_SWEEP_STEP = 6
 
+# Decoder arithmetic of the target runs (DEC_OFFSET: offset 0, SCALE and FINE set) and the scale of the firmware's
+# soft tables in table units per nat. The scaled check messages already take off about 3/8 of a unit on average, so
+# the offset is 0, and the soft tables use more of the 5-bit range than the calibration scale does.
+NEIGHBOR_TABLE = 5
+DECODER_ARITHMETIC = 0x30
+TABLE_SCALE = 2.6
+CALIBRATION_SCALE = calib.SCALE_MULTIPLIER * (1 << calib.LOG_FRACTION) / (1 << calib.SCALE_SHIFT) / np.log(2.0)
+
+# Retry-state offsets, a 1-3-5-7 ladder and two calibrations, then a sweep, the neighbor-wordline read and a fresh soft
+# read whose decode and calibrations use the neighbor-conditioned classes.
 ADAPTIVE_PROGRAM = [
     {"op": "hard", "fail": 1, "iter": 15, "adaptive": 1},
     {"op": "soft", "fail": 2, "iter": 20, "llr": 1, "reads": 3, "extend": 1, "delta": ADAPTIVE_DELTA},
@@ -24,6 +34,14 @@ ADAPTIVE_PROGRAM = [
     {"op": "calibrate", "fail": 5, "iter": 30, "llr": 7},
     {"op": "calibrate", "fail": 6, "iter": 30, "llr": 7},
     {"op": "sweep", "fail": 7, "mask": 7, "sweep_step": ADAPTIVE_SWEEP_STEP},
+    {"op": "neighbor", "fail": 8},
+    {"op": "soft", "fail": 9, "iter": 30, "llr": 5, "reads": 7, "neighbor": 1, "delta": ADAPTIVE_DELTA},
+    {"op": "calibrate", "fail": 10, "iter": 30, "llr": 7},
+    {"op": "calibrate", "fail": 16, "iter": 30, "llr": 7},
+]
+
+# the program before the neighbor read was added, kept to measure what the read gains
+PLAIN_PROGRAM = ADAPTIVE_PROGRAM[:7] + [
     {"op": "soft", "fail": 8, "iter": 30, "llr": 3, "reads": 7, "delta": ADAPTIVE_DELTA},
     {"op": "calibrate", "fail": 9, "iter": 30, "llr": 7},
     {"op": "calibrate", "fail": 16, "iter": 30, "llr": 7},
@@ -32,15 +50,34 @@ ADAPTIVE_PROGRAM = [
 PROGRAMS = {"adaptive": 1, "static": 0}
 
 
-def adaptive_tables(delta=ADAPTIVE_DELTA):
-    """Soft LLR tables for 3, 5 and 7 reads at the program's delta, middle page of the typical die."""
+def table_from_nats(values, scale=TABLE_SCALE):
+    """Firmware table entries for real LLRs in nats, rounded and clamped to the 5-bit range."""
+    return [int(max(-calib.LLR_LIMIT, min(calib.LLR_LIMIT, np.floor(v * scale + 0.5)))) for v in values]
+
+
+def adaptive_tables(delta=ADAPTIVE_DELTA, scale=TABLE_SCALE):
+    """Soft LLR tables for 3, 5 and 7 reads at the program's delta, middle page of the typical die, and the
+    neighbor-conditioned table 5."""
     center = bp.ideal_center(nand.MIDDLE, TYPICAL_WEAR, TYPICAL_RETENTION, TYPICAL_COUPLING)
     tables = {}
     for table, reads in ((1, 3), (2, 5), (3, 7)):
         nats = bp.ideal_bin_llrs(nand.MIDDLE, center, delta, reads, TYPICAL_WEAR, TYPICAL_RETENTION,
                                  TYPICAL_COUPLING)
-        tables[str(table)] = calib.llr_from_nats(nats)
+        tables[str(table)] = table_from_nats(nats, scale)
+    tables[str(NEIGHBOR_TABLE)] = neighbor_table(delta, scale)
     return tables
+
+
+def neighbor_table(delta=ADAPTIVE_DELTA, scale=TABLE_SCALE, reads=7):
+    """Neighbor-conditioned table for 7 reads: classes 0 to 7 for a neighbor sensed above read level 4 (states 4 to
+    7 of wordline + 1), classes 8 to 15 for one sensed below it (states 0 to 3)."""
+    center = bp.ideal_center(nand.MIDDLE, TYPICAL_WEAR, TYPICAL_RETENTION, TYPICAL_COUPLING)
+    table = []
+    for neighbors in (range(calib.NEIGHBOR_LEVEL, nand.STATES), range(calib.NEIGHBOR_LEVEL)):
+        nats = bp.ideal_bin_llrs(nand.MIDDLE, center, delta, reads, TYPICAL_WEAR, TYPICAL_RETENTION,
+                                 TYPICAL_COUPLING, neighbors)
+        table += table_from_nats(nats, scale)
+    return table
 
 
 def retry_seed(dies=stressed.DIES):
@@ -53,13 +90,15 @@ def retry_seed(dies=stressed.DIES):
     return seed
 
 
-def target_case(z, chosen, verdicts, which):
-    """Case description of the set run by one program, adaptive or static."""
+def target_case(z, chosen, verdicts, which, program=None, arithmetic=DECODER_ARITHMETIC, scale=TABLE_SCALE):
+    """Case description of the set run by one program, adaptive or static. program replaces the adaptive program's
+    steps, and arithmetic and scale set DEC_OFFSET and the scale of its soft tables."""
     description = stressed.set_case(z, chosen, verdicts, program=PROGRAMS[which])
     description.pop("measure")
+    description["registers"]["DEC_OFFSET"] = hex(arithmetic)
     if which == "adaptive":
-        description["programs"] = {"1": ADAPTIVE_PROGRAM}
-        description["llr_tables"] = adaptive_tables()
+        description["programs"] = {"1": program or ADAPTIVE_PROGRAM}
+        description["llr_tables"] = adaptive_tables(scale=scale)
         description["offset_sets"] = {}
         description["retry_state"] = retry_seed()
     else:
@@ -188,3 +227,56 @@ def report_lines(summary):
                      f"median reads {result['median_reads']}, reads {histogram}")
         lines.append(f"{'':9s} misses {[miss['tag'] for miss in result['misses']]}")
     return lines
+
+
+# model studies of the set
+
+def _oracle_task(arguments):
+    z, (index, wordline, page_type), arithmetic, scale = arguments
+    _, _, _, pe, retention, coupling, _, _ = stressed.DIES[index]
+    block = stressed._block(z, index)
+    cells = block.images[wordline].astype(np.int64)
+    center = bp.ideal_center(page_type, pe, retention, coupling)
+    bins = nand.soft_bins(cells, page_type, center, stressed.BOUND_DELTA, stressed.BOUND_READS)
+    nats = bp.ideal_bin_llrs(page_type, center, stressed.BOUND_DELTA, stressed.BOUND_READS, pe, retention, coupling)
+    table = table_from_nats(nats, scale) + [0] * 8
+    result = decoder.decode(encode.encoder(z).code, table, bins, reads=stressed.BOUND_READS, limit=stressed.HARD_LIMIT,
+                            **decoder.register_arithmetic(arithmetic))
+    good = result.converged and (result.decisions == block.codewords[(wordline, page_type)]).all()
+    return bool(good), result.iterations
+
+
+def oracle(z, chosen, arithmetic, scale, workers=2):
+    """Decode every page of the set from the bound's own input (7 reads at the page's best offsets, delta 6) with the
+    die's erfc table rounded to the 5-bit range, in the bit-exact decoder. Returns the tags of the misses and the mean
+    iterations of the decoded pages."""
+    encode.encoder(z)
+    tasks = [(z, candidate, arithmetic, scale) for candidate in chosen]
+    with multiprocessing.Pool(workers) as pool:
+        results = pool.map(_oracle_task, tasks, chunksize=4)
+    misses = [tag for tag, (good, _) in enumerate(results) if not good]
+    iterations = [count for good, count in results if good]
+    return misses, float(np.mean(iterations)) if iterations else None
+
+
+def _die_task(arguments):
+    description, tags = arguments
+    part = dict(description, jobs=[description["jobs"][tag] for tag in tags])
+    rows = stressed.reference(part)
+    for row, tag in zip(rows, tags):
+        job = description["jobs"][tag]
+        row.update({key: job[key] for key in ("channel", "die", "page_type", "wordline")})
+        row["tag"] = tag
+    return rows
+
+
+def model_figures(description, workers=2):
+    """The case's figures from the flow model alone. The retry state of one die never affects another die, so the
+    dies run in separate engines, which gives the same rows as one engine running the jobs in order."""
+    by_die = {}
+    for tag, job in enumerate(description["jobs"]):
+        by_die.setdefault((job["channel"], job["die"]), []).append(tag)
+    with multiprocessing.Pool(workers) as pool:
+        parts = pool.map(_die_task, [(description, tags) for tags in by_die.values()])
+    rows = sorted((row for part in parts for row in part), key=lambda row: row["tag"])
+    return figures(rows)

@@ -76,6 +76,27 @@ class TargetCases(unittest.TestCase):
         self.assertEqual((read["kind"], read["offsets"]), (0, seed))
         self.assertEqual(read["wordline"], first["wordline"])
 
+    def test_adaptive_arithmetic_and_tables(self):
+        with open(os.path.join(self.folder.name, "adaptive", "case.json")) as handle:
+            case = json.load(handle)
+        self.assertEqual(int(case["registers"]["DEC_OFFSET"], 16), targets.DECODER_ARITHMETIC)
+        self.assertEqual(case["llr_tables"]["5"], targets.neighbor_table())
+        self.assertEqual(len(case["llr_tables"]["5"]), 16)
+        self.assertTrue(all(-15 <= value <= 15 for table in case["llr_tables"].values() for value in table))
+        opcodes = [step["op"] for step in targets.ADAPTIVE_PROGRAM]
+        neighbor = opcodes.index("neighbor")
+        self.assertEqual(targets.ADAPTIVE_PROGRAM[neighbor + 1]["neighbor"], 1)
+        self.assertEqual(targets.ADAPTIVE_PROGRAM[neighbor + 1]["llr"], targets.NEIGHBOR_TABLE)
+
+    def test_split_by_die_matches_one_engine(self):
+        # the jobs of the written case, run in one engine in order and in one engine per die
+        with open(os.path.join(self.folder.name, "adaptive", "case.json")) as handle:
+            case = json.load(handle)
+        with open(os.path.join(self.folder.name, "adaptive", "summary.json")) as handle:
+            rows = json.load(handle)
+        split = targets.model_figures(case, workers=2)
+        self.assertEqual(split, targets.figures(rows))
+
     def test_step_words_load(self):
         for index, step in enumerate(targets.ADAPTIVE_PROGRAM + stressed.STATIC_PROGRAM):
             word = regs.step_word(step)
