@@ -157,3 +157,72 @@ then decodes the buffer again with the new table and its own iteration limit, in
 the decode that left the tally. That decode writes its own trace entry, so a calibration step writes two. A failed
 calibration decode biases the offsets like any failed decode, and its tally can be calibrated again. A calibration step
 of a context without a decoded buffer is not started and writes no trace entry. It takes its failure target.
+
+Firmware settings of the stressed set
+-------------------------------------
+
+The recovery target is measured on the stressed set of the specification, 300 pages that hard decoding at the default
+thresholds fails and the floating-point decoder corrects from ideal 7-read input. The set, its selection and the bound
+decoder are fixed. What firmware chooses is the decoder arithmetic in ``DEC_OFFSET``, the soft tables and the step
+program, and the target runs use the settings below.
+
+The decoder runs with offset 0 and both *scale* and *fine* set (``DEC_OFFSET`` = 0x30). We measured the arithmetic alone
+by decoding every page of the set from the bound's own input, 7 reads at the page's best offsets with delta 6 and the die's
+erfc table rounded to 5 bits, in the bit-exact decoder with 30 iterations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``DEC_OFFSET``
+     - soft table scale (units per nat)
+     - pages decoded at CIRC 256
+   * - 0x1 (reset value)
+     - 2.16
+     - 272
+   * - 0x10
+     - 2.16
+     - 289
+   * - 0x30
+     - 2.16
+     - 290
+   * - 0x10
+     - 2.6
+     - 291
+   * - 0x30
+     - 2.6
+     - 293
+
+``python3 -m erf_model oracle --circ 256`` prints this table. With plain offset min-sum no offset from 0 to 2, no
+wider check message and no wider APP gains a page, and the floating-point decoder corrects all 28 misses from the same
+rounded tables. A floating-point layered min-sum scaled by 0.7 still misses six of the seven pages left at 0x30, even
+with 60 iterations, so they mark the limit of min-sum on this set rather than of the integer widths.
+
+The soft tables of firmware are the erfc LLRs of the typical die (4,500 cycles, retention 30, coupling 8) at 2.6 table
+units per nat, which uses more of the 5-bit range than the calibration scale of 1.5 units per bit (2.16 per nat).
+Calibrated tables keep the calibration scale. Table 5 holds the neighbor-conditioned table of the same die. Its classes 0
+to 7 take the neighbor states 4 to 7 and classes 8 to 15 the states 0 to 3.
+
+The adaptive program reads the page at the retry-state offsets, extends it to 3, 5 and 7 reads with delta 8 and
+calibrates twice. After that it sweeps the page's thresholds with step 6, reads the neighbor wordline and reads the page
+afresh with 7 reads in neighbor mode with table 5, and calibrates twice more in that mode. The neighbor read costs one read
+and only pages that reach the sweep pay it. The figures of the flow model are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - program and arithmetic
+     - CIRC 64
+     - CIRC 256
+   * - without the neighbor read, ``DEC_OFFSET`` 0x1, soft tables at 2.16 per nat
+     - 288 (96.0 %), median 3 reads
+     - 283 (94.3 %), median 3 reads
+   * - without the neighbor read, ``DEC_OFFSET`` 0x30
+     - 292 (97.3 %), median 3 reads
+     - 292 (97.3 %), median 3 reads
+   * - the adaptive program, ``DEC_OFFSET`` 0x30
+     - 292 (97.3 %), median 3 reads
+     - 296 (98.7 %), median 3 reads
+
+``python3 -m erf_model figures --circ 256`` prints the last row, ``--plain`` the second and ``--plain --arithmetic
+0x1`` the first. ``make targets`` runs the same cases through the engine at CIRC 256, and ``make targets TARGET_CIRC=64``
+at CIRC 64.

@@ -3,12 +3,15 @@
 TARGET_CASES := $(BUILD)/target_cases
 TARGET_PROGRAMS := adaptive static
 TARGET_PAGES := 300
-TARGET_CIRC := 64
+# The product decodes 4 KiB codewords, so the figure of record is at CIRC 256. TARGET_CIRC=64 selects and runs the set
+# at the layout size instead.
+TARGET_CIRC ?= 256
 TARGET_REPORT := $(BUILD)/test/targets_report.txt
 
-# The static program's stream takes about 15 million cycles, so the watchdog and the case's wait limit are raised for
-# these two runs only. REORDER lets the jobs of one die wait for each other while the other dies go on.
-TARGET_PLUSARGS := REORDER MAX_CYCLES=60000000 CASE_CYCLES=20000000
+# The static program's stream takes about 15 million cycles at CIRC 64, and a page moves four times as many beats at
+# CIRC 256, so the watchdog and the case's wait limit are raised for these two runs only. REORDER lets the jobs of one
+# die wait for each other while the other dies go on.
+TARGET_PLUSARGS := REORDER MAX_CYCLES=240000000 CASE_CYCLES=80000000
 
 # $(1) program
 define target_test
@@ -19,7 +22,8 @@ target_$(1)_DUT := erf_top
 target_$(1)_SEEDS := 1
 target_$(1)_PLUSARGS := TEST=case CASE_DIR=$(TARGET_CASES)/$(1) RESULTS=$(BUILD)/test/target_$(1)/seed1.results \
   $(TARGET_PLUSARGS)
-target_$(1)_TIMEOUT := 3600
+target_$(1)_PARAMS := CIRC=$(TARGET_CIRC)
+target_$(1)_TIMEOUT := 14400
 endef
 
 $(foreach p,$(TARGET_PROGRAMS),$(eval $(call target_test,$(p))))
