@@ -173,6 +173,20 @@ def command_figures(args):
         print(f"  misses {[(miss['tag'], miss['reason'], miss['reads']) for miss in result['misses']]}")
 
 
+def command_centering(args):
+    chosen, _ = stressed.select(args.circ, workers=args.jobs)
+    correlations, bound = targets.centering_study(args.circ, chosen, args.tags, workers=args.jobs)
+    print(f"Z={args.circ}: bin asymmetry of a 7-read soft read at the typical center against each threshold's distance "
+          f"from the best offset")
+    for page_type, row in correlations.items():
+        print(f"  page type {page_type}, {row['pages']} pages: correlation "
+              f"{' '.join(f'{value:+.2f}' for value in row['correlation'])}, distance sd "
+              f"{' '.join(f'{value:.1f}' for value in row['error_sd'])}, asymmetry sd {row['asymmetry_sd']:.3f}")
+    for tag, row in bound.items():
+        print(f"  tag {tag}: decoded at the typical center {row['typical']}, at the best offsets {row['best']}, "
+              f"distance {row['distance']}")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(prog="python3 -m erf_model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -248,6 +262,12 @@ def main(argv=None):
     p.add_argument("--arithmetic", type=lambda text: int(text, 0), default=targets.DECODER_ARITHMETIC,
                    help="DEC_OFFSET of the run; 0x1 also takes the soft tables at the calibration scale")
     p.set_defaults(handler=command_figures)
+
+    p = sub.add_parser("centering", help="what re-centering a soft read from its bin counts could gain")
+    p.add_argument("--circ", type=int, default=256, choices=code.CIRC_SIZES)
+    p.add_argument("--jobs", type=int, default=2, help="worker processes")
+    p.add_argument("--tags", type=int, nargs="*", default=[], help="pages to decode at both centers")
+    p.set_defaults(handler=command_centering)
 
     args = parser.parse_args(argv)
     return args.handler(args) or 0

@@ -280,3 +280,49 @@ def model_figures(description, workers=2):
         parts = pool.map(_die_task, [(description, tags) for tags in by_die.values()])
     rows = sorted((row for part in parts for row in part), key=lambda row: row["tag"])
     return figures(rows)
+
+
+def _centering_task(arguments):
+    z, (index, wordline, page_type), tag = arguments
+    _, _, _, pe, retention, coupling, _, _ = stressed.DIES[index]
+    block = stressed._block(z, index)
+    cells = block.images[wordline].astype(np.int64)
+    word = block.codewords[(wordline, page_type)]
+    typical = bp.ideal_center(page_type, TYPICAL_WEAR, TYPICAL_RETENTION, TYPICAL_COUPLING)
+    best = bp.ideal_center(page_type, pe, retention, coupling)
+    levels = nand.PAGE_LEVELS[page_type]
+
+    # bin counts of a 7-read soft read around the typical center, as the soft assembler counts them
+    counts = np.bincount(nand.soft_bins(cells, page_type, typical, ADAPTIVE_DELTA, 7), minlength=8)
+    asymmetry = (int(counts[1:4].sum()) - int(counts[4:7].sum())) / max(1, int(counts[1:7].sum()))
+
+    table = adaptive_tables()["3"] + [0] * 8
+    decoded = []
+    for center in (typical, best):
+        bins = nand.soft_bins(cells, page_type, center, ADAPTIVE_DELTA, 7)
+        result = decoder.decode(encode.encoder(z).code, table, bins, reads=7, limit=stressed.HARD_LIMIT,
+                                **decoder.register_arithmetic(DECODER_ARITHMETIC))
+        decoded.append(bool(result.converged and (result.decisions == word).all()))
+    errors = [best[k] - typical[k] for k in range(len(levels))]
+    return tag, page_type, asymmetry, errors, decoded
+
+
+def centering_study(z, chosen, tags, workers=2):
+    """What a soft read re-centered from its own bin counts could gain. Per page type, the correlation of the bin
+    asymmetry of a 7-read soft read at the typical center with each threshold's distance from the best offset, over the
+    whole set. For the pages in tags, whether one 7-read soft decode with table 3 succeeds at the typical center and at
+    the page's best offsets, which bounds the gain of a perfect re-centering."""
+    encode.encoder(z)
+    with multiprocessing.Pool(workers) as pool:
+        rows = pool.map(_centering_task, [(z, candidate, tag) for tag, candidate in enumerate(chosen)], chunksize=4)
+    correlations = {}
+    for page_type in range(3):
+        mine = [row for row in rows if row[1] == page_type]
+        asymmetry = np.array([row[2] for row in mine])
+        errors = np.array([row[3] for row in mine], dtype=np.float64)
+        correlations[page_type] = {"pages": len(mine), "asymmetry_sd": float(asymmetry.std()),
+                                   "correlation": [float(np.corrcoef(asymmetry, errors[:, k])[0, 1])
+                                                   for k in range(errors.shape[1])],
+                                   "error_sd": [float(v) for v in errors.std(axis=0)]}
+    bound = {tag: {"typical": rows[tag][4][0], "best": rows[tag][4][1], "distance": rows[tag][3]} for tag in tags}
+    return correlations, bound
