@@ -192,9 +192,9 @@ erfc table rounded to 5 bits, in the bit-exact decoder with 30 iterations:
      - 2.6
      - 293
 
-``python3 -m erf_model oracle --circ 256`` prints this table. With plain offset min-sum no offset from 0 to 2, no
-wider check message and no wider APP gains a page, and the floating-point decoder corrects all 28 misses from the same
-rounded tables. A floating-point layered min-sum scaled by 0.7 still misses six of the seven pages left at 0x30, even
+``python3 -m erf_model oracle --circ 256`` prints this table. With plain offset min-sum, offsets 0 and 2 lose pages, a
+7-bit check message or a 9-bit APP gains none, and two per-iteration offset schedules tried in a floating-point model
+gained at most two of the 28 misses. The floating-point decoder corrects all 28 from the same rounded tables. A floating-point layered min-sum scaled by 0.7 still misses six of the seven pages left at 0x30, even
 with 60 iterations, so they mark the limit of min-sum on this set rather than of the integer widths.
 
 The soft tables of firmware are the erfc LLRs of the typical die (4,500 cycles, retention 30, coupling 8) at 2.6 table
@@ -214,7 +214,7 @@ and only pages that reach the sweep pay it. The figures of the flow model are:
      - CIRC 64
      - CIRC 256
    * - without the neighbor read, ``DEC_OFFSET`` 0x1, soft tables at 2.16 per nat
-     - 288 (96.0 %), median 3 reads
+     - 290 (96.7 %), median 3 reads
      - 283 (94.3 %), median 3 reads
    * - without the neighbor read, ``DEC_OFFSET`` 0x30
      - 292 (97.3 %), median 3 reads
@@ -226,3 +226,15 @@ and only pages that reach the sweep pay it. The figures of the flow model are:
 ``python3 -m erf_model figures --circ 256`` prints the last row, ``--plain`` the second and ``--plain --arithmetic
 0x1`` the first. ``make targets`` runs the same cases through the engine at CIRC 256, and ``make targets TARGET_CIRC=64``
 at CIRC 64.
+
+The adaptive program misses tags 69, 90, 120 and 164 at CIRC 256, and tags 15, 44, 52, 66, 81, 111, 119 and 142 at
+CIRC 64. Each runs out of program. Tags 120 and 164 at CIRC 256, and 44, 111, 119 and 142 at CIRC 64, are not decoded
+from the bound's own input either (the oracle runs above), so the decoder arithmetic limits them.
+
+Re-centering a soft read from the bin counts of the soft assembler is not part of the design. The asymmetry of the counts
+of a 7-read soft read, ``(N[1] + N[2] + N[3] - N[4] - N[5] - N[6]) / (N[1] + ... + N[6])``, follows the distance of the
+page's thresholds from their best offsets closely (correlation 0.9 to 0.99 over the set, on every threshold but the lowest
+of the lower page). But a 7-read soft decode with table 3 at each missed page's best offsets recovers only tag 90 at CIRC
+256 and tags 15, 52 and 111 at CIRC 64, so even an exact re-centering would gain at most one and three pages, and the
+median of 3 reads does not depend on it. ``python3 -m erf_model centering --circ 256 --tags 69 90 120 164`` prints
+both.

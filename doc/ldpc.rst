@@ -14,10 +14,10 @@ command register when a decode starts. With *fine* set, initialization writes ea
 saturation limit of pass 1 and pass 2 is 255, otherwise it is 127. With *scale* set, the stage that applies the offset
 first replaces each row minimum ``m`` by ``(m + 2 m) >> 2``. The target runs use offset 0 with both bits set. On the
 stressed set this arithmetic decodes 293 of 300 pages from the bound's own 7-read input, where the plain 8-bit arithmetic
-decodes 272 (``python3 -m erf_model oracle``, see the calibration rules). A wider check message, a wider APP alone or
-another offset, constant or per iteration, gains nothing there. The misses of plain offset min-sum are pages near the
-decoding threshold, which the floating-point decoder still corrects from the same rounded table, so the loss is the
-min-sum approximation and not the 5-bit input.
+decodes 272 (``python3 -m erf_model oracle``, see the calibration rules). Without the scale, a 7-bit check message or a
+9-bit APP gains no page, and offset 0 or 2 loses pages. The misses of plain offset min-sum are pages near the decoding
+threshold, which the floating-point decoder still corrects from the same rounded table, so the loss is the min-sum
+approximation and not the 5-bit input.
 
 A decode goes through these phases:
 
