@@ -1092,7 +1092,7 @@ class erf_tests;
     env.apb.read_check(16'h0020, 32'hFF_FFFF, '1, "QUARANTINE reserved bits");
     env.apb.write(16'h0020, 32'h1_0000);
     env.apb.write(16'h0034, 32'hFFFF_FFFF);
-    env.apb.read_check(16'h0034, 32'h3, '1, "DEC_OFFSET reserved bits");
+    env.apb.read_check(16'h0034, 32'h33, '1, "DEC_OFFSET reserved bits");
     env.apb.write(16'h0034, 32'h1);
     env.apb.write(16'h0040, 32'hFFFF_FFFF);
     env.apb.read_check(16'h0040, 32'h3F, '1, "CAP reserved bits");

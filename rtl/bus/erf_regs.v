@@ -69,18 +69,18 @@ module erf_regs #(
     input  wire        cfg_error_raid,
 
     // settings
-    output wire        ctrl_enable,
-    output wire [ 7:0] table_valid,
-    output wire [95:0] cap,
-    output wire [15:0] erased_limit,
-    output wire [15:0] zero_limit,
-    output wire [15:0] synd_limit,
-    output wire [ 1:0] dec_offset,
-    output wire [15:0] flat_limit,
-    output wire [23:0] quarantine_time,
-    output wire        quar_clear,
-    output wire        abort_valid,
-    output wire [15:0] abort_tag,
+    output wire                       ctrl_enable,
+    output wire [                7:0] table_valid,
+    output wire [               95:0] cap,
+    output wire [               15:0] erased_limit,
+    output wire [               15:0] zero_limit,
+    output wire [               15:0] synd_limit,
+    output wire [`ERF_DEC_MODE_W-1:0] dec_mode,
+    output wire [               15:0] flat_limit,
+    output wire [               23:0] quarantine_time,
+    output wire                       quar_clear,
+    output wire                       abort_valid,
+    output wire [               15:0] abort_tag,
 
     // errors and status
     input  wire [ 5:0] err_set,
@@ -121,7 +121,9 @@ module erf_regs #(
   localparam [23:0] QUARANTINE_RESET = 24'h010000;
   localparam [15:0] LIMIT_RESET = 16'h0200;
   localparam [15:0] SYND_RESET = 16'hFFFF;
-  localparam [1:0] DEC_OFFSET_RESET = 2'd1;
+  localparam [`ERF_DEC_MODE_W-1:0] DEC_MODE_RESET = 4'b0001;
+  localparam DEC_SCALE_BIT = 4;
+  localparam DEC_FINE_BIT = 5;
   localparam [CAP_W-1:0] CAP_RESET = 6'd4;
 
   localparam integer CONFIG_INT = CIRC + (CONTEXTS << 10) + (SOFT_BITS << 16) + (STRIPE_MAX << 18);
@@ -172,7 +174,7 @@ module erf_regs #(
   reg [15:0] erased_limit_reg;
   reg [15:0] zero_limit_reg;
   reg [15:0] synd_limit_reg;
-  reg [1:0] dec_offset_reg;
+  reg [`ERF_DEC_MODE_W-1:0] dec_mode_reg;
   reg [15:0] flat_limit_reg;
   reg [CAP_W-1:0] cap_reg[0:15];
   reg abort_valid_reg;
@@ -256,7 +258,11 @@ module erf_regs #(
         REG_ERASED_LIMIT: reg_rdata[15:0] = erased_limit_reg;
         REG_ZERO_LIMIT: reg_rdata[15:0] = zero_limit_reg;
         REG_SYND_LIMIT: reg_rdata[15:0] = synd_limit_reg;
-        REG_DEC_OFFSET: reg_rdata[1:0] = dec_offset_reg;
+        REG_DEC_OFFSET: begin
+          reg_rdata[1:0] = dec_mode_reg[`ERF_DEC_MODE_OFFSET];
+          reg_rdata[DEC_SCALE_BIT] = dec_mode_reg[`ERF_DEC_MODE_SCALE];
+          reg_rdata[DEC_FINE_BIT] = dec_mode_reg[`ERF_DEC_MODE_FINE];
+        end
         REG_FLAT_LIMIT: reg_rdata[15:0] = flat_limit_reg;
         REG_CYCLE: begin
           reg_rdata = cycle_count;
@@ -401,7 +407,7 @@ module erf_regs #(
       erased_limit_reg <= LIMIT_RESET;
       zero_limit_reg <= LIMIT_RESET;
       synd_limit_reg <= SYND_RESET;
-      dec_offset_reg <= DEC_OFFSET_RESET;
+      dec_mode_reg <= DEC_MODE_RESET;
       flat_limit_reg <= 16'd0;
     end else begin
       if (reg_write) begin
@@ -413,7 +419,9 @@ module erf_regs #(
           REG_ERASED_LIMIT: erased_limit_reg <= s_apb_pwdata[15:0];
           REG_ZERO_LIMIT: zero_limit_reg <= s_apb_pwdata[15:0];
           REG_SYND_LIMIT: synd_limit_reg <= s_apb_pwdata[15:0];
-          REG_DEC_OFFSET: dec_offset_reg <= s_apb_pwdata[1:0];
+          REG_DEC_OFFSET: begin
+            dec_mode_reg <= {s_apb_pwdata[DEC_FINE_BIT], s_apb_pwdata[DEC_SCALE_BIT], s_apb_pwdata[1:0]};
+          end
           REG_FLAT_LIMIT: flat_limit_reg <= s_apb_pwdata[15:0];
           default: ;
         endcase
@@ -493,7 +501,7 @@ module erf_regs #(
   assign erased_limit = erased_limit_reg;
   assign zero_limit = zero_limit_reg;
   assign synd_limit = synd_limit_reg;
-  assign dec_offset = dec_offset_reg;
+  assign dec_mode = dec_mode_reg;
   assign flat_limit = flat_limit_reg;
   assign quarantine_time = quarantine_reg;
   assign quar_clear = quar_clear_reg && !rst;

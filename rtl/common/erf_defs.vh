@@ -28,8 +28,14 @@
 `define ERF_ITER_W            5
 `define ERF_ITER_MAX          30
 `define ERF_LLR_W             5
-`define ERF_APP_W             8
+`define ERF_APP_W             9
 `define ERF_MSG_W             6
+`define ERF_DEC_MODE_W        4
+
+// decoder arithmetic, taken from DEC_OFFSET
+`define ERF_DEC_MODE_OFFSET   1:0
+`define ERF_DEC_MODE_SCALE    2
+`define ERF_DEC_MODE_FINE     3
 `define ERF_BLOCK_COLS        144
 `define ERF_INFO_COLS         128
 `define ERF_LAYERS            16

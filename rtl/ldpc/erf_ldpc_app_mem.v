@@ -21,8 +21,8 @@ module erf_ldpc_app_mem #(
 
   localparam WORD_W = CIRC * `ERF_APP_W;
   localparam GROUP_W = 256;
-  localparam GROUPS = (WORD_W % GROUP_W == 0) ? WORD_W / GROUP_W : 1;
-  localparam SLICE_W = WORD_W / GROUPS;
+  localparam GROUPS = (WORD_W + GROUP_W - 1) / GROUP_W;
+  localparam LAST_W = WORD_W - (GROUPS - 1) * GROUP_W;
 
   input wire clk;
   input wire rd_en;
@@ -46,11 +46,14 @@ module erf_ldpc_app_mem #(
   assign wr_data = init_wr_en ? init_wr_data : update_wr_data;
 
   // The word is split into slices of 256 bits (eight macro tiles at most), each with its own copy of the read
-  // address register. One register cannot drive the address pins of all 64 tiles at full size within the clock,
-  // and keep stops synthesis from merging the equal copies again.
+  // address register. One register cannot drive the address pins of all 72 tiles at full size within the clock,
+  // and keep stops synthesis from merging the equal copies again. A word of 9Z bits is a multiple of 256 only at
+  // Z = 256, so the last slice takes the remaining 64-bit tile columns.
   genvar g;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      localparam SLICE_W = (g == GROUPS - 1) ? LAST_W : GROUP_W;
+
       (* keep *) reg [`ERF_COL_W-1:0] rd_addr_reg;
 
       always @(posedge clk) begin
@@ -64,10 +67,10 @@ module erf_ldpc_app_mem #(
           .clk    (clk),
           .rd_en  (rd_en),
           .rd_addr(rd_addr_reg),
-          .rd_data(rd_data[g*SLICE_W+:SLICE_W]),
+          .rd_data(rd_data[g*GROUP_W+:SLICE_W]),
           .wr_en  (wr_en),
           .wr_addr(wr_addr),
-          .wr_data(wr_data[g*SLICE_W+:SLICE_W])
+          .wr_data(wr_data[g*GROUP_W+:SLICE_W])
       );
     end
   endgenerate

@@ -15,6 +15,7 @@ module erf_ldpc_channel #(
     cmd_nbuf,
     cmd_llr_sel,
     cmd_defect,
+    cmd_fine,
     req_valid,
     req_kind,
     req_col,
@@ -59,6 +60,7 @@ module erf_ldpc_channel #(
   input wire [`ERF_BUF_W-1:0] cmd_nbuf;
   input wire [`ERF_LLR_SEL_W-1:0] cmd_llr_sel;
   input wire [1:0] cmd_defect;
+  input wire cmd_fine;
   input wire req_valid;
   input wire [KIND_W-1:0] req_kind;
   input wire [`ERF_COL_W-1:0] req_col;
@@ -171,14 +173,22 @@ module erf_ldpc_channel #(
   assign map_bins = bins_reg;
   assign map_nbits = nbits_reg;
 
-  // channel LLR, sign-extended into the APP width
+  // channel LLR into the APP width, doubled in the fine arithmetic
   always @(posedge clk) begin
     if (map_wait_reg[2]) begin
       init_col_reg <= map_col_reg[2];
       for (i = 0; i < Z; i = i + 1) begin
-        init_data_reg[i*`ERF_APP_W+:`ERF_APP_W] <= {
-          {(`ERF_APP_W - `ERF_LLR_W) {map_llr[i*`ERF_LLR_W+`ERF_LLR_W-1]}}, map_llr[i*`ERF_LLR_W+:`ERF_LLR_W]
-        };
+        if (cmd_fine) begin
+          init_data_reg[i*`ERF_APP_W+:`ERF_APP_W] <= {
+            {(`ERF_APP_W - `ERF_LLR_W - 1) {map_llr[i*`ERF_LLR_W+`ERF_LLR_W-1]}},
+            map_llr[i*`ERF_LLR_W+:`ERF_LLR_W],
+            1'b0
+          };
+        end else begin
+          init_data_reg[i*`ERF_APP_W+:`ERF_APP_W] <= {
+            {(`ERF_APP_W - `ERF_LLR_W) {map_llr[i*`ERF_LLR_W+`ERF_LLR_W-1]}}, map_llr[i*`ERF_LLR_W+:`ERF_LLR_W]
+          };
+        end
       end
     end
   end

@@ -12,7 +12,7 @@ module erf_ldpc_ctrl #(
     rst,
     ctx_gen,
     synd_limit,
-    dec_offset,
+    dec_mode,
     dc_valid,
     dc_ready,
     dc_ctx,
@@ -56,7 +56,7 @@ module erf_ldpc_ctrl #(
     cmd_llr_sel,
     cmd_defect,
     cmd_threshold,
-    cmd_offset,
+    cmd_mode,
     out_enable,
     out_slot,
     cmd_src_acc,
@@ -163,7 +163,7 @@ module erf_ldpc_ctrl #(
   input wire rst;
   input wire [CONTEXTS*G-1:0] ctx_gen;
   input wire [`ERF_WEIGHT_W-1:0] synd_limit;
-  input wire [1:0] dec_offset;
+  input wire [`ERF_DEC_MODE_W-1:0] dec_mode;
   input wire dc_valid;
   output wire dc_ready;
   input wire [CTX_W-1:0] dc_ctx;
@@ -207,7 +207,7 @@ module erf_ldpc_ctrl #(
   output wire [`ERF_LLR_SEL_W-1:0] cmd_llr_sel;
   output wire [1:0] cmd_defect;
   output wire [2:0] cmd_threshold;
-  output wire [1:0] cmd_offset;
+  output wire [`ERF_DEC_MODE_W-1:0] cmd_mode;
   output wire out_enable;
   output wire out_slot;
   output wire cmd_src_acc;
@@ -290,7 +290,7 @@ module erf_ldpc_ctrl #(
   reg first_reg;
   reg [1:0] defect_reg;
   reg output_reg;
-  reg [1:0] offset_reg;
+  reg [`ERF_DEC_MODE_W-1:0] mode_reg;
   reg member_reg;
   reg parity_reg;
   reg acc_reg;
@@ -377,7 +377,7 @@ module erf_ldpc_ctrl #(
       first_reg <= dc_first;
       defect_reg <= dc_defect;
       output_reg <= dc_output;
-      offset_reg <= dec_offset;
+      mode_reg <= dec_mode;
       member_reg <= dc_member;
       parity_reg <= dc_parity;
       acc_reg <= dc_acc;
@@ -525,7 +525,9 @@ module erf_ldpc_ctrl #(
   assign iter_end = slot_valid && (slot_layer == LAST_LAYER) && (slot_index == LAST_POS);
   assign iter_holds = sign_run_reg && slot_ok && parity_done_reg;
   assign iter_counts = iter_end && (state_reg == S_ITER) && !decided_reg && (slot_iter <= iter_stop_reg);
-  assign early_stop = first_reg && (slot_iter == {{(ITER_W - 1) {1'b0}}, 1'b1}) && weight_done && (weight > synd_limit);
+  // Members and rebuilt pages never escalate, even as the job's first decode.
+  assign early_stop = first_reg && !member_reg && !src_acc_reg && (slot_iter == {{(ITER_W - 1) {1'b0}}, 1'b1})
+                    && weight_done && (weight > synd_limit);
   assign decide = iter_counts && (iter_holds || early_stop || (slot_iter == limit_reg));
 
   always @(posedge clk) begin
@@ -729,7 +731,7 @@ module erf_ldpc_ctrl #(
   assign cmd_llr_sel = llr_sel_reg;
   assign cmd_defect = defect_reg;
   assign cmd_threshold = threshold_reg;
-  assign cmd_offset = offset_reg;
+  assign cmd_mode = mode_reg;
   assign out_enable = slot_held_reg;
   assign out_slot = slot_reg;
   assign cmd_src_acc = src_acc_reg;

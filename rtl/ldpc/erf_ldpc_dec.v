@@ -20,7 +20,7 @@ module erf_ldpc_dec #(
     cfg_rdata,
     cfg_error,
     ctrl_enable,
-    dec_offset,
+    dec_mode,
     synd_limit,
     ctx_gen,
     dc_valid,
@@ -129,7 +129,7 @@ module erf_ldpc_dec #(
   output wire [31:0] cfg_rdata;
   output wire cfg_error;
   input wire ctrl_enable;
-  input wire [1:0] dec_offset;
+  input wire [`ERF_DEC_MODE_W-1:0] dec_mode;
   input wire [`ERF_WEIGHT_W-1:0] synd_limit;
   input wire [CONTEXTS*G-1:0] ctx_gen;
   input wire dc_valid;
@@ -216,7 +216,7 @@ module erf_ldpc_dec #(
   wire [`ERF_LLR_SEL_W-1:0] cmd_llr_sel;
   wire [1:0] cmd_defect;
   wire [2:0] cmd_threshold;
-  wire [1:0] cmd_offset;
+  wire [`ERF_DEC_MODE_W-1:0] cmd_mode;
   wire out_enable;
   wire out_slot;
   wire [ITER_W-1:0] iter_stop;
@@ -483,7 +483,7 @@ module erf_ldpc_dec #(
       .rst                (rst),
       .ctx_gen            (ctx_gen),
       .synd_limit         (synd_limit),
-      .dec_offset         (dec_offset),
+      .dec_mode           (dec_mode),
       .dc_valid           (dc_valid),
       .dc_ready           (dc_ready),
       .dc_ctx             (dc_ctx),
@@ -527,7 +527,7 @@ module erf_ldpc_dec #(
       .cmd_llr_sel        (cmd_llr_sel),
       .cmd_defect         (cmd_defect),
       .cmd_threshold      (cmd_threshold),
-      .cmd_offset         (cmd_offset),
+      .cmd_mode           (cmd_mode),
       .out_enable         (out_enable),
       .out_slot           (out_slot),
       .cmd_src_acc        (cmd_src_acc),
@@ -625,6 +625,7 @@ module erf_ldpc_dec #(
       .cmd_nbuf     (cmd_nbuf),
       .cmd_llr_sel  (cmd_llr_sel),
       .cmd_defect   (cmd_defect),
+      .cmd_fine     (cmd_mode[`ERF_DEC_MODE_FINE]),
       .req_valid    (req_valid),
       .req_kind     (req_kind),
       .req_col      (req_col),
@@ -694,7 +695,7 @@ module erf_ldpc_dec #(
   ) u_pass1 (
       .clk         (clk),
       .rst         (rst),
-      .offset      (cmd_offset),
+      .mode        (cmd_mode),
       .in_valid    (iss_valid),
       .in_col      (iss_col),
       .in_shift    (iss_shift),
@@ -733,6 +734,7 @@ module erf_ldpc_dec #(
       .clk        (clk),
       .rst        (rst),
       .iter_stop  (iter_stop),
+      .fine       (cmd_mode[`ERF_DEC_MODE_FINE]),
       .state      (layer_state),
       .in_valid   (p2_valid),
       .in_layer   (p2_layer),

@@ -3,14 +3,15 @@
 // Check-node pass 1, one circulant of Z rows per cycle.
 // The posterior word is rotated into row order, the old message is rebuilt from the layer's stored check state and
 // the edge sign, and Q = APP - R_old updates each row's smallest and second-smallest magnitude, the index of the
-// smallest and the sign product. Q is kept for pass 2. After the last circulant of a layer the offset is applied and
-// the new check state goes to pass 2 and to the check memory.
+// smallest and the sign product. Q is kept for pass 2. After the last circulant of a layer the optional 3/4 scale and
+// the offset are applied, and the new check state goes to pass 2 and to the check memory. Q saturates at 255 in the
+// fine arithmetic and at 127 otherwise.
 module erf_ldpc_pass1 #(
     parameter CIRC = 256
 ) (
     clk,
     rst,
-    offset,
+    mode,
     in_valid,
     in_col,
     in_shift,
@@ -59,10 +60,12 @@ module erf_ldpc_pass1 #(
   localparam IDX_BASE = 2 * Z * MSG_MAG_W;
   localparam SIGN_BASE = IDX_BASE + Z * POS_W;
   localparam [Q_ADDR_W-1:0] Q_HALF = `ERF_LAYER_CIRCS;
+  localparam signed [APP_W:0] APP_MAX = 127;
+  localparam signed [APP_W:0] APP_MAX_FINE = 255;
 
   input wire clk;
   input wire rst;
-  input wire [1:0] offset;
+  input wire [`ERF_DEC_MODE_W-1:0] mode;
   input wire in_valid;
   input wire [`ERF_COL_W-1:0] in_col;
   input wire [SHIFT_W-1:0] in_shift;
@@ -138,6 +141,7 @@ module erf_ldpc_pass1 #(
   reg [STATE_W-1:0] state_next;
   reg [STATE_W-1:0] state_reg;
 
+  wire signed [APP_W:0] app_limit;
   reg signed [APP_W:0] difference;
   reg [MSG_MAG_W-1:0] magnitude;
   reg [MAG_W-1:0] row_mag;
@@ -211,14 +215,16 @@ module erf_ldpc_pass1 #(
   end
 
   // S3: Q = sat(APP - R_old)
+  assign app_limit = mode[`ERF_DEC_MODE_FINE] ? APP_MAX_FINE : APP_MAX;
+
   always @* begin
     for (r = 0; r < Z; r = r + 1) begin
       difference = $signed({app_row[r*APP_W+APP_W-1], app_row[r*APP_W+:APP_W]}) - $signed(
           {{(APP_W + 1 - `ERF_MSG_W) {r_old_reg[r*`ERF_MSG_W+`ERF_MSG_W-1]}}, r_old_reg[r*`ERF_MSG_W+:`ERF_MSG_W]});
-      if (difference > 127) begin
-        row_q = 8'sd127;
-      end else if (difference < -127) begin
-        row_q = -8'sd127;
+      if (difference > app_limit) begin
+        row_q = app_limit[APP_W-1:0];
+      end else if (difference < -app_limit) begin
+        row_q = -app_limit[APP_W-1:0];
       end else begin
         row_q = difference[APP_W-1:0];
       end
@@ -280,11 +286,13 @@ module erf_ldpc_pass1 #(
     end
   end
 
-  // S5: offset and clamp, then hand the layer to pass 2
+  // S5: scale, offset and clamp, then hand the layer to pass 2
   always @* begin
     for (r = 0; r < Z; r = r + 1) begin
-      state_next[r*MSG_MAG_W+:MSG_MAG_W] = offset_clamp(min1_reg[r*MAG_W+:MAG_W], offset);
-      state_next[R2_BASE+r*MSG_MAG_W+:MSG_MAG_W] = offset_clamp(min2_reg[r*MAG_W+:MAG_W], offset);
+      state_next[r*MSG_MAG_W+:MSG_MAG_W] =
+          offset_clamp(min1_reg[r*MAG_W+:MAG_W], mode[`ERF_DEC_MODE_SCALE], mode[`ERF_DEC_MODE_OFFSET]);
+      state_next[R2_BASE+r*MSG_MAG_W+:MSG_MAG_W] =
+          offset_clamp(min2_reg[r*MAG_W+:MAG_W], mode[`ERF_DEC_MODE_SCALE], mode[`ERF_DEC_MODE_OFFSET]);
     end
     state_next[IDX_BASE+:Z*POS_W] = first_reg;
     state_next[SIGN_BASE+:Z] = product_reg;
@@ -313,15 +321,21 @@ module erf_ldpc_pass1 #(
 
   assign busy = |valid_reg;
 
+  // The scaled minimum (m + 2 m) >> 2 needs two bits above the magnitude for the sum.
   function [MSG_MAG_W-1:0] offset_clamp;
     input [MAG_W-1:0] value;
+    input scale;
     input [1:0] amount;
-    reg [MAG_W-1:0] reduced;
+    reg [MAG_W+1:0] triple;
+    reg [MAG_W+1:0] scaled;
+    reg [MAG_W+1:0] reduced;
     begin
-      reduced = value - {{(MAG_W - 2) {1'b0}}, amount};
-      if (value < {{(MAG_W - 2) {1'b0}}, amount}) begin
+      triple  = {2'b00, value} + {1'b0, value, 1'b0};
+      scaled  = scale ? (triple >> 2) : {2'b00, value};
+      reduced = scaled - {{MAG_W{1'b0}}, amount};
+      if (scaled < {{MAG_W{1'b0}}, amount}) begin
         offset_clamp = {MSG_MAG_W{1'b0}};
-      end else if (reduced > {{(MAG_W - MSG_MAG_W) {1'b0}}, {MSG_MAG_W{1'b1}}}) begin
+      end else if (reduced > {{(MAG_W + 2 - MSG_MAG_W) {1'b0}}, {MSG_MAG_W{1'b1}}}) begin
         offset_clamp = {MSG_MAG_W{1'b1}};
       end else begin
         offset_clamp = reduced[MSG_MAG_W-1:0];

@@ -10,6 +10,7 @@ module erf_ldpc_pass2 #(
     clk,
     rst,
     iter_stop,
+    fine,
     state,
     in_valid,
     in_layer,
@@ -44,10 +45,13 @@ module erf_ldpc_pass2 #(
   localparam IDX_BASE = 2 * Z * MSG_MAG_W;
   localparam SIGN_BASE = IDX_BASE + Z * POS_W;
   localparam [Q_ADDR_W-1:0] Q_HALF = `ERF_LAYER_CIRCS;
+  localparam signed [APP_W:0] APP_MAX = 127;
+  localparam signed [APP_W:0] APP_MAX_FINE = 255;
 
   input wire clk;
   input wire rst;
   input wire [ITER_W-1:0] iter_stop;
+  input wire fine;
   input wire [STATE_W-1:0] state;
   input wire in_valid;
   input wire [LAYER_W-1:0] in_layer;
@@ -97,6 +101,7 @@ module erf_ldpc_pass2 #(
   reg ok_reg;
 
   reg [MSG_MAG_W-1:0] magnitude;
+  wire signed [APP_W:0] app_limit;
   reg signed [APP_W:0] sum;
 
   wire [Z*APP_W-1:0] app_cell;
@@ -161,15 +166,17 @@ module erf_ldpc_pass2 #(
   end
 
   // P3: APP = sat(Q + R_new) and the sign check
+  assign app_limit = fine ? APP_MAX_FINE : APP_MAX;
+
   always @* begin
     ok_next = 1'b1;
     for (r = 0; r < Z; r = r + 1) begin
       sum = $signed({q_p3_reg[r*APP_W+APP_W-1], q_p3_reg[r*APP_W+:APP_W]}) + $signed(
           {{(APP_W + 1 - `ERF_MSG_W) {r_new_reg[r*`ERF_MSG_W+`ERF_MSG_W-1]}}, r_new_reg[r*`ERF_MSG_W+:`ERF_MSG_W]});
-      if (sum > 127) begin
-        app_next[r*APP_W+:APP_W] = 8'sd127;
-      end else if (sum < -127) begin
-        app_next[r*APP_W+:APP_W] = -8'sd127;
+      if (sum > app_limit) begin
+        app_next[r*APP_W+:APP_W] = app_limit[APP_W-1:0];
+      end else if (sum < -app_limit) begin
+        app_next[r*APP_W+:APP_W] = -app_limit[APP_W-1:0];
       end else begin
         app_next[r*APP_W+:APP_W] = sum[APP_W-1:0];
       end

@@ -117,7 +117,7 @@ module erf_top #(
   wire [15:0] erased_limit;
   wire [15:0] zero_limit;
   wire [15:0] synd_limit;
-  wire [1:0]  dec_offset;
+  wire [`ERF_DEC_MODE_W-1:0] dec_mode;
   wire [15:0] flat_limit;
   wire [23:0] quarantine_time;
   wire        quar_clear;
@@ -454,7 +454,7 @@ module erf_top #(
       .erased_limit     (erased_limit),
       .zero_limit       (zero_limit),
       .synd_limit       (synd_limit),
-      .dec_offset       (dec_offset),
+      .dec_mode         (dec_mode),
       .flat_limit       (flat_limit),
       .quarantine_time  (quarantine_time),
       .quar_clear       (quar_clear),
@@ -911,7 +911,7 @@ module erf_top #(
       .cfg_rdata     (cfg_rdata_dec),
       .cfg_error     (cfg_error_dec),
       .ctrl_enable   (ctrl_enable),
-      .dec_offset    (dec_offset),
+      .dec_mode      (dec_mode),
       .synd_limit    (synd_limit),
       .ctx_gen       (ctx_gen),
       .dc_valid      (dc_valid),
