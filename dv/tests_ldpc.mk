@@ -17,6 +17,7 @@ $(eval $(call ldpc_test,ldpc_dec,1 2,CIRC=64 SOFT_BITS=3 CONTEXTS=4))
 $(eval $(call ldpc_test,ldpc_dec_soft2,1,CIRC=64 SOFT_BITS=2 CONTEXTS=4))
 $(eval $(call ldpc_test,ldpc_dec_c128,1,CIRC=128 SOFT_BITS=2 CONTEXTS=32))
 $(eval $(call ldpc_test,ldpc_dec_c256,1,CIRC=256 SOFT_BITS=3 CONTEXTS=32))
+$(eval $(call ldpc_test,ldpc_dec_raid,1,CIRC=64 SOFT_BITS=3 CONTEXTS=4 RAID=1))
 
 UNIT_TESTS += ldpc_dec_asap7
 ldpc_dec_asap7_FILES := rtl/erf_asap7.f $(LDPC_FILES)

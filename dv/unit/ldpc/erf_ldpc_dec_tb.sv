@@ -4,6 +4,7 @@ module erf_ldpc_dec_tb;
   parameter int CIRC = 64;
   parameter int SOFT_BITS = 3;
   parameter int CONTEXTS = 4;
+  parameter int RAID = 0;
 
   localparam int Z = CIRC;
   localparam int SB = SOFT_BITS;
@@ -14,6 +15,7 @@ module erf_ldpc_dec_tb;
   localparam int CTX_W = (CONTEXTS > 1) ? $clog2(CONTEXTS) : 1;
   localparam int G = 8;
   localparam int TIMEOUT = 200000;
+  localparam int FIELDS = 21;
   localparam logic [3:0] STATE_ITER = 4'd2;
 
   logic clk;
@@ -28,7 +30,7 @@ module erf_ldpc_dec_tb;
   logic [31:0] cfg_rdata;
   logic cfg_error;
   logic ctrl_enable;
-  logic [1:0] dec_offset;
+  logic [3:0] dec_mode;
   logic [15:0] synd_limit;
   logic [CONTEXTS*G-1:0] ctx_gen;
 
@@ -45,6 +47,10 @@ module erf_ldpc_dec_tb;
   logic dc_first;
   logic [1:0] dc_defect;
   logic dc_output;
+  logic dc_member;
+  logic dd_folded;
+  logic fold_valid;
+  logic [Z-1:0] acc_rd_bits;
   logic dd_valid;
   logic dd_ready;
   logic [CTX_W-1:0] dd_ctx;
@@ -99,7 +105,8 @@ module erf_ldpc_dec_tb;
   erf_ldpc_dec #(
       .CIRC     (CIRC),
       .CONTEXTS (CONTEXTS),
-      .SOFT_BITS(SOFT_BITS)
+      .SOFT_BITS(SOFT_BITS),
+      .RAID     (RAID)
   ) u_dut (
       .clk           (clk),
       .rst           (rst),
@@ -111,7 +118,7 @@ module erf_ldpc_dec_tb;
       .cfg_rdata     (cfg_rdata),
       .cfg_error     (cfg_error),
       .ctrl_enable   (ctrl_enable),
-      .dec_offset    (dec_offset),
+      .dec_mode      (dec_mode),
       .synd_limit    (synd_limit),
       .ctx_gen       (ctx_gen),
       .dc_valid      (dc_valid),
@@ -126,6 +133,11 @@ module erf_ldpc_dec_tb;
       .dc_first      (dc_first),
       .dc_defect     (dc_defect),
       .dc_output     (dc_output),
+      .dc_member     (dc_member),
+      .dc_parity     (1'b0),
+      .dc_acc        (1'b0),
+      .dc_index      (5'd0),
+      .dc_src_acc    (1'b0),
       .dd_valid      (dd_valid),
       .dd_ready      (dd_ready),
       .dd_ctx        (dd_ctx),
@@ -138,6 +150,7 @@ module erf_ldpc_dec_tb;
       .dd_cnt01      (dd_cnt01),
       .dd_cnt10      (dd_cnt10),
       .dd_slot       (dd_slot),
+      .dd_folded     (dd_folded),
       .dec_buf_active(dec_buf_active),
       .dec_busy      (dec_busy),
       .sb_rd_valid   (sb_rd_valid),
@@ -172,6 +185,17 @@ module erf_ldpc_dec_tb;
       .ob_cancel     (ob_cancel),
       .ob_crc_valid  (ob_crc_valid),
       .ob_crc_ok     (ob_crc_ok),
+      .fold_valid    (fold_valid),
+      .fold_acc      (),
+      .fold_ctx      (),
+      .fold_gen      (),
+      .fold_index    (),
+      .fold_col      (),
+      .fold_data     (),
+      .acc_rd_valid  (),
+      .acc_rd_acc    (),
+      .acc_rd_col    (),
+      .acc_rd_bits   (acc_rd_bits),
       .stat_stalls   (stat_stalls),
       .stat_iters    (stat_iters)
   );
@@ -207,6 +231,14 @@ module erf_ldpc_dec_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // no case here has a member that counts, so nothing is ever folded
+  always @(posedge clk) begin
+    if (!rst && fold_valid) begin
+      errors++;
+      $error("a decode folded a column into an accumulator");
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------------------------
   // soft buffer: bins of the requested column two cycles later
@@ -455,7 +487,7 @@ module erf_ldpc_dec_tb;
     end
   end
 
-  task automatic run_case(input int fields[20], input string name, output int pass);
+  task automatic run_case(input int fields[FIELDS], input string name, output int pass);
     int number;
     int table_id;
     int abort_at;
@@ -486,7 +518,8 @@ module erf_ldpc_dec_tb;
     $readmemh({vector_dir, $sformatf("/case%0d_dec.hex", number)}, dec_mem);
 
     synd_limit = fields[6][15:0];
-    dec_offset = fields[9][1:0];
+    // DEC_OFFSET as firmware writes it: b in 1:0, scale in 4, fine in 5
+    dec_mode = {fields[9][5], fields[9][4], fields[9][1:0]};
     ctx = CTX_W'(number % CONTEXTS);
     case_buf = 2'(number % 4);
     case_nbuf = 2'((number + 1) % 4);
@@ -511,6 +544,7 @@ module erf_ldpc_dec_tb;
     dc_first = fields[5][0];
     dc_defect = fields[8][1:0];
     dc_output = fields[7][0];
+    dc_member = fields[20][0];
     while (!dc_ready) @(negedge clk);
     @(negedge clk);
     dc_valid = 1'b0;
@@ -625,6 +659,7 @@ module erf_ldpc_dec_tb;
         check("output columns", ob_columns, (fields[12] && fields[7] && !fields[15]) ? INFO_COLS : 0);
         if (exp_crc) check("slot", dd_slot, granted_slot);
         check("slot cancels", ob_cancels, 0);
+        check("folded", dd_folded, 0);
 
         // iteration cycles: start of iteration 2 onward, all but the last iteration
         worst  = 0;
@@ -682,7 +717,7 @@ module erf_ldpc_dec_tb;
   initial begin
     int file;
     int count;
-    int fields[20];
+    int fields[FIELDS];
     string name;
     string command;
     int status;
@@ -696,11 +731,12 @@ module erf_ldpc_dec_tb;
     failed = 0;
     loaded_table = -1;
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom_range(999999, 1);
-    vector_dir = $sformatf("build/ldpc/c%0ds%0d-seed%0d", CIRC, SOFT_BITS, seed);
+    vector_dir = $sformatf("build/ldpc/c%0ds%0dr%0d-seed%0d", CIRC, SOFT_BITS, RAID, seed);
     command = $sformatf(
-        "python3 dv/unit/ldpc/erf_ldpc_vectors.py --circ %0d --soft-bits %0d --seed %0d --out %s",
+        "python3 dv/unit/ldpc/erf_ldpc_vectors.py --circ %0d --soft-bits %0d --raid %0d --seed %0d --out %s",
         CIRC,
         SOFT_BITS,
+        RAID,
         seed,
         vector_dir
     );
@@ -717,7 +753,9 @@ module erf_ldpc_dec_tb;
     cfg_addr = '0;
     cfg_wdata = '0;
     ctrl_enable = 1'b0;
-    dec_offset = 2'd1;
+    dec_mode = 4'b0001;
+    dc_member = 1'b0;
+    acc_rd_bits = '0;
     synd_limit = 16'hFFFF;
     for (int c = 0; c < CONTEXTS; c++) ctx_gen[c*G+:G] = 8'(c * 37 + 5);
     dc_valid = 1'b0;
@@ -745,7 +783,7 @@ module erf_ldpc_dec_tb;
     end
     status = $fscanf(file, "%d", count);
     for (int k = 0; k < count; k++) begin
-      for (int f = 0; f < 20; f++) status = $fscanf(file, "%d", fields[f]);
+      for (int f = 0; f < FIELDS; f++) status = $fscanf(file, "%d", fields[f]);
       status = $fscanf(file, "%s", name);
       run_case(fields, name, pass);
       if (pass) passed++;

@@ -17,6 +17,11 @@ from erf_model import crc, decoder, encode  # noqa: E402
 HARD_TABLE = [9, -9] + [0] * 14
 SOFT7_TABLE = [13, 9, 5, 2, -2, -5, -9, -13, 11, 7, 4, 1, -3, -6, -10, -14]
 SOFT3_TABLE = [11, 4, -4, -11, 0, 0, 0, 0, 10, 3, -5, -12, 0, 0, 0, 0]
+# small magnitudes, so that row minima of 1, 2 and 3 meet the 3/4 scale
+SMALL7_TABLE = [3, 2, 1, 1, -1, -1, -2, -3] + [0] * 8
+SMALL3_TABLE = [3, 2, -1, -3] + [0] * 12
+SMALL_SHARES = (0.02, 0.05, 0.93)
+STRONG_TABLE = [15, -15] + [0] * 14
 
 LLR_HARD = 0
 LLR_SOFT3 = 1
@@ -25,6 +30,9 @@ LLR_NEIGHBOR = 5
 
 # Pass-2 slot i of a layer is written 1 + PIPELINE_DEPTH + i cycles after the layer's last pass-1 read.
 PIPELINE_DEPTH = 9
+
+HEAVY_COLUMN = 0
+HEAVY_WEIGHT = 8
 
 
 def hazard_code(code, rng):
@@ -37,6 +45,41 @@ def hazard_code(code, rng):
         shifts[layer] = shifts[layer][order]
     write_order = np.tile(np.arange(code_module.PER_LAYER), (code_module.LAYERS, 1))
     return code_module.Code(code.z, columns, shifts, write_order)
+
+
+def heavy_code(code):
+    """Same code with block column 0 moved into four more layers, for a column weight of 8."""
+    columns = code.columns.copy()
+    added = 0
+    for layer in range(code_module.LAYERS):
+        weight = int((columns == HEAVY_COLUMN).sum())
+        if weight >= HEAVY_WEIGHT:
+            break
+        if HEAVY_COLUMN in columns[layer]:
+            continue
+        columns[layer][added % code_module.PER_LAYER] = HEAVY_COLUMN
+        added += 1
+    if int((columns == HEAVY_COLUMN).sum()) != HEAVY_WEIGHT:
+        raise SystemExit("could not build the weight-8 column")
+    return code_module.Code(code.z, columns, code.shifts.copy(), code.write_order.copy())
+
+
+def row_minima(code, llr):
+    """Smallest channel LLR magnitude of every row."""
+    return np.abs(llr[code.cell_index()]).min(axis=1).ravel()
+
+
+def small_channel(word, p, table, reads, rng):
+    """Classes whose LLRs have magnitude 1, 2 or 3, mostly 3, with the sign of the word flipped at rate p."""
+    magnitude = rng.choice([1, 2, 3], size=word.size, p=SMALL_SHARES)
+    flips = rng.random(word.size) < p
+    wanted = np.where((word ^ flips) == 1, -magnitude, magnitude)
+    values = np.asarray(table[:reads + 1])
+    classes = np.empty(word.size, dtype=np.int64)
+    for value in np.unique(wanted):
+        same_sign = np.where(np.sign(values) == np.sign(value))[0]
+        classes[wanted == value] = same_sign[np.argmin(np.abs(values[same_sign] - value))]
+    return classes
 
 
 def hard_channel(word, p, rng):
@@ -63,6 +106,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--circ", type=int, default=64)
     parser.add_argument("--soft-bits", type=int, default=3)
+    parser.add_argument("--raid", type=int, default=0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
@@ -72,7 +116,7 @@ def main():
     rng = np.random.default_rng([args.seed, z, args.soft_bits])
     shipped = code_module.build(z)
     hazard = hazard_code(shipped, rng)
-    tables = (shipped, hazard)
+    tables = (shipped, hazard, heavy_code(shipped))
     for number, table in enumerate(tables):
         write_lines(os.path.join(args.out, f"table{number}_p1.hex"), table.pass1_words(), 8)
         write_lines(os.path.join(args.out, f"table{number}_p2.hex"), table.pass2_words(), 8)
@@ -82,9 +126,10 @@ def main():
     soft_reads = 7 if args.soft_bits == 3 else 3
     soft_table = SOFT7_TABLE if soft_reads == 7 else SOFT3_TABLE
     soft_sel = LLR_SOFT7 if soft_reads == 7 else LLR_SOFT3
+    small_table = SMALL7_TABLE if soft_reads == 7 else SMALL3_TABLE
 
     # name, table, channel, noise, limit, first, synd limit (None: weight - 1, -1: weight), output, defect share,
-    # neighbor, offset, abort (cycle, -1 in the final pass, -2 reset instead), stale, valid CRC
+    # neighbor, DEC_OFFSET, abort (cycle, -1 in the final pass, -2 reset instead), stale, valid CRC, member
     plan = [
         ("hard_clean", 0, "hard", 0.0015, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
         ("hard_noisy", 0, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
@@ -106,14 +151,25 @@ def main():
         ("after_reset", 0, "soft", 0.45, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
         ("hazard_table", 1, "hard", 0.0045, 30, 1, 0xFFFF, 1, 0.0, 0, 1, 0, 0, 1),
         ("hazard_soft", 1, "soft", 0.45, 30, 0, 0xFFFF, 1, 0.02, 0, 1, 0, 0, 1),
+        ("scaled_fine", 0, "soft", 0.47, 30, 1, 0xFFFF, 1, 0.0, 0, 0x30, 0, 0, 1),
+        ("scaled_small_minima", 0, "small", 0.01, 30, 0, 0xFFFF, 1, 0.0, 0, 0x10, 0, 0, 1),
+        ("fine_erasures", 0, "soft", 0.43, 30, 0, 0xFFFF, 1, 0.04, 0, 0x21, 0, 0, 1),
+        ("fine_saturation", 2, "strong", 0.003, 30, 0, 0xFFFF, 0, 0.0, 0, 0x31, 0, 0, 1),
     ]
+    plan = [entry + (0,) for entry in plan]
+    if args.raid:
+        # a member that is the job's first decode, its weight above the limit: it must not escalate
+        plan.append(("member_first", 0, "hard", 0.02, 4, 1, None, 1, 0.0, 0, 1, 0, 0, 1, 1))
 
     steady_stalls = [code_module.scoreboard_stalls(t, depth=PIPELINE_DEPTH, iterations=3)[-1] for t in tables]
     lines = []
     summary = []
     for number, (name, table_id, channel, noise, limit, first, synd_limit, output, defect_share, neighbor, offset,
-                 abort_at, stale, valid_crc) in enumerate(plan):
-        if valid_crc:
+                 abort_at, stale, valid_crc, member) in enumerate(plan):
+        if channel == "strong":
+            # the all-zero word satisfies any table, so the weight-8 table needs no encoder of its own
+            word = np.zeros(n, dtype=np.int64)
+        elif valid_crc:
             word = enc.encode_page(encode.random_page(z, rng))
         else:
             info = rng.integers(0, 2, size=128 * z, dtype=np.uint8)
@@ -123,6 +179,12 @@ def main():
         if channel in ("hard", "stuck"):
             reads, sel, table = 1, LLR_HARD, HARD_TABLE
             classes = hard_channel(word, noise, rng)
+        elif channel == "strong":
+            reads, sel, table = 1, LLR_HARD, STRONG_TABLE
+            classes = hard_channel(word, noise, rng)
+        elif channel == "small":
+            reads, sel, table = soft_reads, soft_sel, small_table
+            classes = small_channel(word, noise, table, reads, rng)
         else:
             reads, sel, table = soft_reads, soft_sel, soft_table
             classes = soft_channel(word, noise, reads, rng)
@@ -144,22 +206,32 @@ def main():
             synd_limit = max(weight - 1, 0)
         elif synd_limit == -1:
             synd_limit = weight
-        early_limit = synd_limit if first else None
-        result = decoder.decode(code, table, classes, defect=defect, reads=reads, limit=limit, offset=offset,
-                                early_limit=early_limit)
+        # members never escalate, whatever the weight
+        early_limit = synd_limit if first and not member else None
+        result = decoder.decode(code, table, classes, defect=defect, reads=reads, limit=limit,
+                                early_limit=early_limit, **decoder.register_arithmetic(offset))
         early = int(result.escalated)
         crc_ok = 0
         if result.converged and output:
             crc_ok = int(crc.good(crc.page_from_bits(result.decisions[:128 * z])))
 
-        llr = decoder.channel_llr(table, classes, defect).astype(np.int64) & 0x1F
+        llr = decoder.channel_llr(table, classes, defect).astype(np.int64)
+
+        # the cases must reach what they are there for
+        if channel == "small" and not {1, 2, 3} <= set(int(m) for m in row_minima(code, llr)):
+            raise SystemExit(f"{name}: no rows with minima 1, 2 and 3")
+        if channel == "strong" and int(np.abs(result.app).max()) != decoder.APP_MAX_FINE:
+            raise SystemExit(f"{name}: the posteriors never reach the fine limit")
+        if member and (result.escalated or result.first_weight <= synd_limit or result.converged):
+            raise SystemExit(f"{name}: the member case needs a weight above the limit and no convergence")
+        llr &= 0x1F
         write_lines(os.path.join(args.out, f"case{number}_class.hex"), classes, 1)
         write_lines(os.path.join(args.out, f"case{number}_llr.hex"), llr, 2)
         write_lines(os.path.join(args.out, f"case{number}_dec.hex"), result.decisions, 1)
         lines.append(" ".join(str(v) for v in (
             number, table_id, reads, sel, limit, first, synd_limit, output, defect_slot, offset, abort_at, stale,
             int(result.converged), result.iterations, result.first_weight, early, result.c01, result.c10, crc_ok,
-            steady_stalls[table_id]))
+            steady_stalls[table_id], member))
             + f" {name}")
         summary.append(f"case {number} {name}: converged {int(result.converged)} iterations {result.iterations} "
               f"weight {result.first_weight} early {early} c01 {result.c01} c10 {result.c10} crc {crc_ok}")
