@@ -2,7 +2,8 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases
-through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5. Each
+through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5, and a review of the documents for the
+scaled and fine decoder arithmetic added DA-1 to DA-7. Each
 row gives the failing case, its severity, the fix now in the design or the reason for none, the test or run that covers it,
 and where it stands. The tests run in ``make test``.
 
@@ -131,3 +132,61 @@ and where it stands. The tests run in ``make test``.
      - The bias table holds a signed amount per page type, threshold and log-ratio bin, the middle bin included.
      - ``top_hard_adaptive`` (both thresholds of a lower page move down, the middle bin included)
      - passes
+   * - DA-1
+     - medium
+     - The scale and fine bits of ``DEC_OFFSET`` had no wire from the register block to the decoder, so a write of 0x30
+       could not reach the arithmetic.
+     - The register block sends ``{fine, scale, b}`` as the 4-bit ``dec_mode``, which the decoder takes into its command
+       register when a decode starts.
+     - ``top_registers`` (``DEC_OFFSET`` reads back 0x33 after an all-ones write), the decoder cases ``scaled_fine``,
+       ``fine_erasures`` and ``fine_saturation``
+     - passes
+   * - DA-2
+     - medium
+     - ``DEC_OFFSET`` is sampled when a decode starts, which the ports do not show, so a decode queued behind another
+       across a ``DEC_OFFSET`` write can take either value.
+     - The specification states that such a decode uses either value and that firmware writes ``DEC_OFFSET`` while
+       ``STATUS.IDLE`` is set to know which applies.
+     - none beyond the register readback of ``top_registers``, because the outcome is left free
+     - documented
+   * - DA-3
+     - medium
+     - A member decode that is the job's first decode (dead-die escalation on a fail status before any decode, then the
+       RAID step) could stop after iteration 1 on the weight if the command carried ``dc_first``, although members never
+       escalate. The flow clears ``dc_first`` for member and rebuilt decodes, so the engine never sent such a command.
+     - The decoder ignores the weight for a stop when ``dc_member`` or ``dc_src_acc`` is set, and still measures and
+       reports it.
+     - ``ldpc_dec_raid`` case ``member_first`` (weight above the limit, runs to its limit of 4 iterations like the model).
+       A rebuilt decode with ``dc_first`` set is not run
+     - passes
+   * - DA-4
+     - medium
+     - A separate pipeline stage for the scale would move pass 2 one cycle later, and its last Q-store read could meet the
+       write of layer L + 2 to the same word when pass-2 slot 35 names position 0.
+     - No stage is added. The scale is one 10-bit add in the stage that applies the offset, and synthesis leaves the
+       worst endpoint of pass 1 at +760 ps at Z = 256.
+     - ``make synth-unit UNIT=erf_ldpc_dec PARAMS="CIRC=256 CONTEXTS=32"``, and 576 cycles per iteration without a stall
+       in ``ldpc_dec_c256``
+     - passes
+   * - DA-5
+     - medium
+     - No unit test ran the new arithmetic.
+     - The decoder unit tests add the cases ``scaled_fine`` (0x30, soft input), ``scaled_small_minima`` (0x10, row minima
+       of 1, 2 and 3), ``fine_erasures`` (0x21 with defect cells) and ``fine_saturation`` (a weight-8 column, posteriors at
+       255), with expected values from the model.
+     - ``ldpc_dec``, ``ldpc_dec_soft2``, ``ldpc_dec_c128``, ``ldpc_dec_c256``, ``ldpc_dec_asap7``
+     - passes
+   * - DA-6
+     - low
+     - The decoder document still described 8-bit shifter lanes, a 2,048-bit word and 64 APP tiles, and showed the
+       synthesis figures of the 8-bit build.
+     - Text updated and synthesis run again on the 9-bit build.
+     - ``make synth-unit UNIT=erf_ldpc_dec`` at ``CIRC=256 CONTEXTS=32`` and ``CIRC=64 CONTEXTS=4``
+     - passes
+   * - DA-7
+     - low
+     - A proposal exposed the soft assembler's per-bin cell counts on the register bus. A count cannot be tied to a job by
+       firmware or a testbench, so it was rejected.
+     - The per-bin count outputs of the soft assembler are removed, with their checker and their mention in the documents.
+     - ``make lint``, ``make elab`` and the soft-read top-level tests
+     - open

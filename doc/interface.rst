@@ -602,7 +602,8 @@ whole step again. Otherwise the trace records the rerun and then *budget*, and t
 *budget*. A second short or long packet in the same step takes the failure target. A fail status on a read of the job's own page, an
 all-zero page, and a first syndrome weight above ``SYND_LIMIT`` at the end of the first iteration of the job's first decode,
 are dead-die escalations. They jump to the first RAID step of the program, or without one complete as uncorrectable, *dead
-die*. An erased page completes as erased without a decode. A page that is both erased and all-zero (possible only with very
+die*. A stripe member's decode and the decode of a rebuilt page never escalate on the weight, even when one of them is the
+job's first decode. An erased page completes as erased without a decode. A page that is both erased and all-zero (possible only with very
 large limits) counts as erased. Early escalation on the weight wins even when the first iteration holds: the decode then
 reports one iteration, no corrections, and no bias is applied.
 
@@ -642,6 +643,10 @@ Arithmetic. Posteriors (APP) are 9-bit signed. Check messages are 6-bit signed w
 fine clear, ``A = 127`` and the channel gain ``g`` is 1. With fine set, ``A = 255`` and ``g = 2``. ``sat`` saturates to
 ``-A`` to ``A``. The fields are sampled when a decode starts and hold for the whole decode. The reset value (``b = 1``,
 scale and fine clear) gives the arithmetic of an 8-bit APP.
+
+A decode may wait in the decoder's queue behind others, and the ports do not show when it starts. A decode posted before
+a ``DEC_OFFSET`` write and started after it can therefore use either value. Firmware that must know which value a decode
+uses writes ``DEC_OFFSET`` while ``STATUS.IDLE`` is set.
 
 1. The APP of every cell starts at ``g`` times its channel LLR. The stored check messages of the first iteration are
    taken as zero.
@@ -794,7 +799,8 @@ register and a refused table write. Every access takes at least one wait state.
      - ``DEC_OFFSET``
      - RW
      - 0x1
-     - 1:0 min-sum offset ``b``, 4 scale, 5 fine (Decoding)
+     - 1:0 min-sum offset ``b``, 4 scale, 5 fine (Decoding). Sampled when a decode starts, so a decode posted before a
+       write and started after it uses either value. Write it while ``STATUS.IDLE`` is set to know which applies.
    * - 0x038
      - ``FLAT_LIMIT``
      - RW

@@ -9,8 +9,8 @@ adds them to the kept Q values, rotates them back and writes the APP memory. Pas
 layer reads, so both ports of the APP memory are busy every cycle and an iteration takes 576 cycles when nothing stalls.
 The arithmetic is the one of the Decoding section of the specification, bit for bit.
 
-Posteriors and Q values are 9 bits wide, and check messages stay at 6 bits. The ``DEC_OFFSET`` fields are taken into the
-command register when a decode starts. With *fine* set, initialization writes each channel LLR shifted left by one and the
+Posteriors and Q values are 9 bits wide, and check messages stay at 6 bits. The ``DEC_OFFSET`` fields reach the decoder
+as the 4-bit ``dec_mode`` (``{fine, scale, b}``) and are taken into the command register when a decode starts. With *fine* set, initialization writes each channel LLR shifted left by one and the
 saturation limit of pass 1 and pass 2 is 255, otherwise it is 127. With *scale* set, the stage that applies the offset
 first replaces each row minimum ``m`` by ``(m + 2 m) >> 2``. The target runs use offset 0 with both bits set. On the
 stressed set this arithmetic decodes 293 of 300 pages from the bound's own 7-read input, where the plain 8-bit arithmetic
@@ -95,7 +95,7 @@ Structure
    * - ``erf_ldpc_pass2``
      - new message, APP sum and sign check, rotation back
    * - ``erf_ldpc_shifter``
-     - cyclic lane rotation in two register stages, used with 8-bit and 1-bit lanes
+     - cyclic lane rotation in two register stages, used with 9-bit and 1-bit lanes
    * - ``erf_ldpc_channel``
      - soft-buffer reads, LLR mapper requests, initialization writes
    * - ``erf_ldpc_synd``
@@ -151,11 +151,11 @@ All memories sit behind the common RAM wrappers and read one cycle after the req
      -
      - pass-1 position written in each pass-2 slot
 
-The ninth APP bit grows the two widest memories and nothing else. At Z = 256 the APP memory takes 72 tiles of 128 x 64 in
-nine slices of 256 bits, against 64 tiles with 8-bit values, and the Q store takes 41 tiles instead of 37. The check
-state and the edge signs keep their widths, because the scale acts before the 5-bit clamp. A word of 9Z bits is a multiple
-of 256 only at Z = 256, so at the smaller sizes the slices are cut at whole 64-bit tile columns, four columns to a slice and
-the rest in a last, narrower slice (at Z = 64, slices of 256, 256 and 64 bits, 18 tiles against 16).
+At Z = 256 the APP memory takes 72 tiles of 128 x 64 in nine slices of 256 bits, and the Q store takes 41 tiles. The
+check state and the edge signs do not depend on the APP width, because the scale acts before the 5-bit clamp. A word of 9Z
+bits is a multiple of 256 only at Z = 256, so at the smaller sizes the slices are cut at whole 64-bit tile columns, four
+columns to a slice and the rest in a last, narrower slice (at Z = 64, slices of 256, 256 and 64 bits in 18 tiles). Each
+slice has its own copy of the read address register.
 
 The check state of a layer is read once, at the first circulant of the layer, and stays on the RAM output for all 36
 circulants. The old message of row ``r`` at position ``p`` is then the stored second magnitude when ``p`` is the stored
@@ -244,9 +244,11 @@ stopping iteration, every pass-2 slot of a later iteration loses its write, and 
 has then written only the Q store, edge signs and one layer's check state, none of which the next decode reads before
 writing it.
 
-The decode stops at the first iteration that holds, at the iteration limit, or after iteration 1 of a first decode when
-the first syndrome weight exceeds ``synd_limit``. The early escalation wins even if iteration 1 holds. It reports one
-iteration, not converged, no corrections, and skips the final pass.
+The decode stops at the first iteration that holds, at the iteration limit, or after iteration 1 of a first decode
+(``dc_first``) when the first syndrome weight exceeds ``synd_limit``. The early escalation wins even if iteration 1 holds.
+It reports one iteration, not converged, no corrections, and skips the final pass. A member decode (``dc_member``) and a
+rebuilt decode (``dc_src_acc``) never stop on the weight, even with ``dc_first`` set, because the specification lets
+neither escalate. Their weight is still measured and reported, as it is for every decode.
 
 First syndrome weight
 ---------------------
@@ -279,8 +281,8 @@ looks like one that holds a slot. A member that does not count goes straight to 
 A rebuilt decode (``dc_src_acc``) sends its column reads to the RAID unit instead of the soft assembler. The RAID unit
 answers with one bit per cell two cycles later, like the soft assembler, and the decoder turns each bit into a bin of
 one read. The rebuilt page has no soft buffer, so its final pass leaves the tallies alone and ``dec_buf_active`` stays
-low. All of this sits behind the parameter ``RAID``, which ``erf_top`` sets. The unit testbench leaves it at 0, where the
-new command fields are ignored.
+low. All of this sits behind the parameter ``RAID``, which ``erf_top`` sets. The unit tests leave it at 0, where the
+new command fields are ignored, except ``ldpc_dec_raid``, which sets it to run a member decode.
 
 Abort
 -----
@@ -325,19 +327,20 @@ converge in three iterations take 2,076 cycles from command to result (hard inpu
 ``make test-ldpc_dec`` and the other ``ldpc_dec`` tests, whose logs (``build/test/ldpc_dec*/seed*.log``) print one line per
 case with iterations, cycles per iteration and stall cycles.
 
-These figures were measured on the decoder with 8-bit posteriors. The wider values and the scale leave the counts as they
-are, as long as the scale fits in the stage that applies the offset (one 10-bit add before the subtract). If that
-stage has to be split, pass 2 starts one cycle later. The shipped table still runs without a stall at pipeline depth 10
-and 11 (``python3 -m erf_model code`` prints the stalls per depth), so an iteration stays at 576 cycles and ten iterations
-end about 5,912 cycles after the command, inside the 6,400 cycles of the target.
+The scale sits in the stage that applies the offset (one 10-bit add before the subtract), and synthesis leaves that stage
+with more than 700 ps of slack, so the pipeline keeps the depth given above. Had the stage been split, pass 2 would start
+one cycle later. The shipped table would still run without a stall at pipeline depth 10 and 11 (``python3 -m erf_model
+code`` prints the stalls per depth), but the last Q-store read of pass 2 could then meet the write of layer L + 2 to the
+same word whenever pass-2 slot 35 names position 0, which would need a third Q-store region.
 
 Timing
 ------
 
-No stage holds more than a short adder, a 7-bit compare or half a rotation. The rotation of a 2,048-bit word is split over
-two register stages, the old message is rebuilt in its own stage, and a stall is registered before the statistics counter
-counts it. Synthesis of the decoder alone with the ASAP7 register-file tiles, at the slow corner and 2.22 ns, gives these
-figures before placement:
+No stage holds more than a short adder, an 8-bit compare or half a rotation. The rotation of a 2,304-bit word is split
+over two register stages, the old message is rebuilt in its own stage, and a stall is registered before the statistics
+counter counts it. Synthesis of the decoder alone with the ASAP7 register-file tiles, at the slow corner and 2.22 ns,
+gives these figures before placement (``make synth-unit UNIT=erf_ldpc_dec PARAMS="CIRC=256 CONTEXTS=32"``, and the same
+with ``CIRC=64 CONTEXTS=4``):
 
 .. list-table::
    :header-rows: 1
@@ -348,20 +351,20 @@ figures before placement:
      - slack, ideal wires
      - slack, layout estimate
    * - Z = 64, 4 contexts
-     - 65,504
-     - 15,761
-     - +403 ps
-     - +218 ps
+     - 71,898
+     - 16,628
+     - +115 ps
+     - +112 ps
    * - Z = 256, 32 contexts
-     - 210,766
-     - 48,046
-     - -721 ps
-     - +122 ps
+     - 236,627
+     - 51,469
+     - +33 ps
+     - +113 ps
 
-At Z = 256 the ideal-wire figure misses on nets that fan out to the 64 tiles of the APP memory (its read address and
-enable) before any buffer is placed. The layout estimate, which buffers them, meets the clock. If layout at that size
-shows a miss there, the fix is a register on the APP read address, which lengthens the pipeline by one cycle (depth 10,
-still stall-free on the shipped table).
+The APP memory takes 18 tiles at Z = 64 and 72 at Z = 256, and the Q store 11 and 41. At Z = 256 the worst path in
+both timings runs from the prefetch queue's read pointer into the pass-2 order registers of the control. The worst
+endpoint of pass 1, where the scale sits, has 760 ps of slack at Z = 256. The APP read address copies, one per slice,
+have 352 ps.
 
 Verification
 ------------
@@ -370,7 +373,8 @@ The unit testbench (``dv/unit/ldpc``) plays the soft buffer, the LLR mapper and 
 ``erf_ldpc_vectors.py``, which takes the shipped code, the encoder and the bit-exact decoder from the reference model and
 writes the code tables, per-cell classes and LLRs, the model's decisions and the expected results into ``build/ldpc``. The
 testbench checks every result field, every tally and output column against the model's decisions, and the cycles per
-iteration against 576 plus the model's stall count for the table. Bound checkers (``dv/sva/erf_ldpc_*_checker.sv``) check
+iteration against 576 plus the model's stall count for the table. The generator stops with an error when a case misses
+what it is there for, such as posteriors that never reach 255 in ``fine_saturation``. Bound checkers (``dv/sva/erf_ldpc_*_checker.sv``) check
 the scoreboard, the memory ports and the handshakes.
 
 .. list-table::
@@ -404,3 +408,15 @@ the scoreboard, the memory ports and the handshakes.
      - reset in the middle of a decode, outputs low in reset, a table read in the first cycle after it, then a decode
    * - hazard_table, hazard_soft
      - a table with read-after-write hazards: same results, stalls as the model predicts
+   * - scaled_fine
+     - soft input with ``DEC_OFFSET`` 0x30 (scale and fine, ``b`` = 0)
+   * - scaled_small_minima
+     - ``DEC_OFFSET`` 0x10 with channel LLRs of magnitude 1 to 3, so that rows have minima of 1, 2 and 3. It runs to the
+       iteration limit, because the scaled minimum of 1 is 0
+   * - fine_erasures
+     - ``DEC_OFFSET`` 0x21 with defect cells
+   * - fine_saturation
+     - ``DEC_OFFSET`` 0x31 on a table where block column 0 has weight 8, so posteriors reach 255
+   * - member_first
+     - with ``RAID`` = 1 only (``ldpc_dec_raid``): a member decode with ``dc_first`` set and a weight above
+       ``synd_limit`` runs to its iteration limit without escalating

@@ -45,9 +45,13 @@ Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_
 (``cfg_valid_raid``, 0x4000 to 0x5FFF).
 
 Settings from ``erf_regs`` are plain wires: ``ctrl_enable``, ``table_valid[8]``, ``cap[16*6]``, ``erased_limit[16]``,
-``zero_limit[16]``, ``synd_limit[16]``, ``dec_offset[2]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
+``zero_limit[16]``, ``synd_limit[16]``, ``dec_mode[4]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
 ``quar_clear`` and ``abort_valid`` with ``abort_tag[16]``. Units set error causes with one-cycle pulses on ``err_set[6]`` (bit
 order of ``ERR_CAUSE``), ORed in ``erf_top``.
+
+``dec_mode`` (width ``ERF_DEC_MODE_W``) carries the three arithmetic fields of ``DEC_OFFSET`` to the decoder as
+``{fine, scale, b[1:0]}``, with the field positions in ``erf_defs.vh``. The decoder control takes it into its command
+register when a decode starts and the channel initialization, pass 1 and pass 2 read it from there.
 
 Flow sequencer and read issuer
 ------------------------------
@@ -145,7 +149,7 @@ Decoder commands and results
    dc_llr_sel             flow -> dec    3       ERF_LLR_*
    dc_reads               flow -> dec    3       reads folded, for the channel hard decision
    dc_iter_limit          flow -> dec    5
-   dc_first               flow -> dec    1       first decode of the job: weight and escalation
+   dc_first               flow -> dec    1       first decode of the job: escalation on the weight
    dc_defect              flow -> dec    2       job's defect slot field
    dc_output              flow -> dec    1       write the information cells to an output slot when converged
    dc_member              flow -> dec    1       stripe member: check, fold when good, keep nothing
