@@ -155,6 +155,7 @@ def main():
         ("scaled_small_minima", 0, "small", 0.01, 30, 0, 0xFFFF, 1, 0.0, 0, 0x10, 0, 0, 1),
         ("fine_erasures", 0, "soft", 0.43, 30, 0, 0xFFFF, 1, 0.04, 0, 0x21, 0, 0, 1),
         ("fine_saturation", 2, "strong", 0.003, 30, 0, 0xFFFF, 0, 0.0, 0, 0x31, 0, 0, 1),
+        ("pass1_saturation", 2, "strong_fixed", 0.005, 30, 0, 0xFFFF, 0, 0.0, 0, 0x01, 0, 0, 1),
     ]
     plan = [entry + (0,) for entry in plan]
     if args.raid:
@@ -166,7 +167,7 @@ def main():
     summary = []
     for number, (name, table_id, channel, noise, limit, first, synd_limit, output, defect_share, neighbor, offset,
                  abort_at, stale, valid_crc, member) in enumerate(plan):
-        if channel == "strong":
+        if channel in ("strong", "strong_fixed"):
             # the all-zero word satisfies any table, so the weight-8 table needs no encoder of its own
             word = np.zeros(n, dtype=np.int64)
         elif valid_crc:
@@ -182,6 +183,11 @@ def main():
         elif channel == "strong":
             reads, sel, table = 1, LLR_HARD, STRONG_TABLE
             classes = hard_channel(word, noise, rng)
+        elif channel == "strong_fixed":
+            # A draw of its own, on which Q = APP - R_old saturates at 127 in pass 1 at Z = 64, 128 and 256. Few
+            # inputs reach that limit, because the old message must oppose a posterior already near it.
+            reads, sel, table = 1, LLR_HARD, STRONG_TABLE
+            classes = hard_channel(word, noise, np.random.default_rng([7, z]))
         elif channel == "small":
             reads, sel, table = soft_reads, soft_sel, small_table
             classes = small_channel(word, noise, table, reads, rng)
