@@ -417,6 +417,8 @@ the scoreboard, the memory ports and the handshakes.
      - ``DEC_OFFSET`` 0x21 with defect cells
    * - fine_saturation
      - ``DEC_OFFSET`` 0x31 on a table where block column 0 has weight 8, so posteriors reach 255
+   * - pass1_saturation
+     - ``DEC_OFFSET`` 0x01 on the same table, where ``Q = APP - R_old`` passes 127 in pass 1 a few times
    * - member_first
      - with ``RAID`` = 1 only (``ldpc_dec_raid``): a member decode with ``dc_first`` set and a weight above
        ``synd_limit`` runs to its iteration limit without escalating
