@@ -187,6 +187,8 @@ and where it stands. The tests run in ``make test``.
      - low
      - A proposal exposed the soft assembler's per-bin cell counts on the register bus. A count cannot be tied to a job by
        firmware or a testbench, so it was rejected.
-     - The per-bin count outputs of the soft assembler are removed, with their checker and their mention in the documents.
-     - ``make lint``, ``make elab`` and the soft-read top-level tests
+     - None on the bus. Removing the unread count outputs of the soft assembler was proposed as well, but the
+       requirements list counting cells per bin among the soft assembler's functions, so the outputs stay until that is
+       settled.
+     - none
      - open
