@@ -12,6 +12,7 @@ dv/sva/erf_io_intake_checker.sv
 dv/sva/erf_soft_asm_checker.sv
 dv/sva/erf_soft_map_checker.sv
 -f dv/sva/erf_cal.f
+dv/sva/erf_ldpc_arith_checker.sv
 dv/sva/erf_ldpc_handshake_checker.sv
 dv/sva/erf_ldpc_mem_checker.sv
 dv/sva/erf_ldpc_scoreboard_checker.sv

@@ -7,3 +7,4 @@ dv/unit/ldpc/erf_ldpc_dec_tb.sv
 dv/sva/erf_ldpc_scoreboard_checker.sv
 dv/sva/erf_ldpc_mem_checker.sv
 dv/sva/erf_ldpc_handshake_checker.sv
+dv/sva/erf_ldpc_arith_checker.sv
