@@ -375,7 +375,8 @@ writes the code tables, per-cell classes and LLRs, the model's decisions and the
 testbench checks every result field, every tally and output column against the model's decisions, and the cycles per
 iteration against 576 plus the model's stall count for the table. The generator stops with an error when a case misses
 what it is there for, such as posteriors that never reach 255 in ``fine_saturation``. Bound checkers (``dv/sva/erf_ldpc_*_checker.sv``) check
-the scoreboard, the memory ports and the handshakes.
+the scoreboard, the memory ports and the handshakes, and that the mode changes only when a command is taken and every
+posterior written stays in the range of that mode.
 
 .. list-table::
    :header-rows: 1
