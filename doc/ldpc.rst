@@ -10,14 +10,14 @@ layer reads, so both ports of the APP memory are busy every cycle and an iterati
 The arithmetic is the one of the Decoding section of the specification, bit for bit.
 
 Posteriors and Q values are 9 bits wide, and check messages stay at 6 bits. The ``DEC_OFFSET`` fields reach the decoder
-as the 4-bit ``dec_mode`` (``{fine, scale, b}``) and are taken into the command register when a decode starts. With *fine* set, initialization writes each channel LLR shifted left by one and the
-saturation limit of pass 1 and pass 2 is 255, otherwise it is 127. With *scale* set, the stage that applies the offset
-first replaces each row minimum ``m`` by ``(m + 2 m) >> 2``. The target runs use offset 0 with both bits set. On the
-stressed set this arithmetic decodes 293 of 300 pages from the bound's own 7-read input, where the plain 8-bit arithmetic
-decodes 272 (``python3 -m erf_model oracle``, see the calibration rules). Without the scale, a 7-bit check message or a
-9-bit APP gains no page, and offset 0 or 2 loses pages. The misses of plain offset min-sum are pages near the decoding
-threshold, which the floating-point decoder still corrects from the same rounded table, so the loss is the min-sum
-approximation and not the 5-bit input.
+as the 4-bit ``dec_mode`` (``{fine, scale, b}``) and are taken into the command register when a decode starts. With
+*fine* set, initialization writes each channel LLR shifted left by one and the saturation limit of pass 1 and pass 2 is
+255, otherwise it is 127. With *scale* set, the stage that applies the offset first replaces each row minimum ``m`` by
+``(m + 2 m) >> 2``. The target runs use offset 0 with both bits set. On the stressed set this arithmetic decodes 293 of
+300 pages from the bound's own 7-read input, where the plain 8-bit arithmetic decodes 272 (``python3 -m erf_model
+oracle``, see the calibration rules). Without the scale, a 7-bit check message or a 9-bit APP gains no page, and offset
+0 or 2 loses pages. The misses of plain offset min-sum are pages near the decoding threshold, which the floating-point
+decoder still corrects from the same rounded table, so the loss is the min-sum approximation and not the 5-bit input.
 
 A decode goes through these phases:
 
@@ -369,14 +369,14 @@ have 352 ps.
 Verification
 ------------
 
-The unit testbench (``dv/unit/ldpc``) plays the soft buffer, the LLR mapper and the output buffer. Before it starts it runs
-``erf_ldpc_vectors.py``, which takes the shipped code, the encoder and the bit-exact decoder from the reference model and
-writes the code tables, per-cell classes and LLRs, the model's decisions and the expected results into ``build/ldpc``. The
-testbench checks every result field, every tally and output column against the model's decisions, and the cycles per
-iteration against 576 plus the model's stall count for the table. The generator stops with an error when a case misses
-what it is there for, such as posteriors that never reach 255 in ``fine_saturation``. Bound checkers (``dv/sva/erf_ldpc_*_checker.sv``) check
-the scoreboard, the memory ports and the handshakes, and that the mode changes only when a command is taken and every
-posterior written stays in the range of that mode.
+The unit testbench (``dv/unit/ldpc``) plays the soft buffer, the LLR mapper and the output buffer. Before it starts it
+runs ``erf_ldpc_vectors.py``, which takes the shipped code, the encoder and the bit-exact decoder from the reference
+model and writes the code tables, per-cell classes and LLRs, the model's decisions and the expected results into
+``build/ldpc``. The testbench checks every result field, every tally and output column against the model's decisions,
+and the cycles per iteration against 576 plus the model's stall count for the table. The generator stops with an error
+when a case misses what it is there for, such as posteriors that never reach 255 in ``fine_saturation``. Bound checkers
+(``dv/sva/erf_ldpc_*_checker.sv``) check the scoreboard, the memory ports and the handshakes, and that the mode changes
+only when a command is taken and every posterior written stays in the range of that mode.
 
 .. list-table::
    :header-rows: 1
