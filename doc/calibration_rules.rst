@@ -157,3 +157,84 @@ then decodes the buffer again with the new table and its own iteration limit, in
 the decode that left the tally. That decode writes its own trace entry, so a calibration step writes two. A failed
 calibration decode biases the offsets like any failed decode, and its tally can be calibrated again. A calibration step
 of a context without a decoded buffer is not started and writes no trace entry. It takes its failure target.
+
+Firmware settings of the stressed set
+-------------------------------------
+
+The recovery target is measured on the stressed set of the specification, 300 pages that hard decoding at the default
+thresholds fails and the floating-point decoder corrects from ideal 7-read input. The set, its selection and the bound
+decoder are fixed. What firmware chooses is the decoder arithmetic in ``DEC_OFFSET``, the soft tables and the step
+program, and the target runs use the settings below.
+
+The decoder runs with offset 0 and both *scale* and *fine* set (``DEC_OFFSET`` = 0x30). We measured the arithmetic alone
+by decoding every page of the set from the bound's own input, 7 reads at the page's best offsets with delta 6 and the die's
+erfc table rounded to 5 bits, in the bit-exact decoder with 30 iterations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``DEC_OFFSET``
+     - soft table scale (units per nat)
+     - pages decoded at CIRC 256
+   * - 0x1 (reset value)
+     - 2.16
+     - 272
+   * - 0x10
+     - 2.16
+     - 289
+   * - 0x30
+     - 2.16
+     - 290
+   * - 0x10
+     - 2.6
+     - 291
+   * - 0x30
+     - 2.6
+     - 293
+
+``python3 -m erf_model oracle --circ 256`` prints this table. With plain offset min-sum, offsets 0 and 2 lose pages, a
+7-bit check message or a 9-bit APP gains none, and two per-iteration offset schedules tried in a floating-point model
+gained at most two of the 28 misses. The floating-point decoder corrects all 28 from the same rounded tables. A floating-point layered min-sum scaled by 0.7 still misses six of the seven pages left at 0x30, even
+with 60 iterations, so they mark the limit of min-sum on this set rather than of the integer widths.
+
+The soft tables of firmware are the erfc LLRs of the typical die (4,500 cycles, retention 30, coupling 8) at 2.6 table
+units per nat, which uses more of the 5-bit range than the calibration scale of 1.5 units per bit (2.16 per nat).
+Calibrated tables keep the calibration scale. Table 5 holds the neighbor-conditioned table of the same die. Its classes 0
+to 7 take the neighbor states 4 to 7 and classes 8 to 15 the states 0 to 3.
+
+The adaptive program reads the page at the retry-state offsets, extends it to 3, 5 and 7 reads with delta 8 and
+calibrates twice. After that it sweeps the page's thresholds with step 6, reads the neighbor wordline and reads the page
+afresh with 7 reads in neighbor mode with table 5, and calibrates twice more in that mode. The neighbor read costs one read
+and only pages that reach the sweep pay it. The figures of the flow model are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - program and arithmetic
+     - CIRC 64
+     - CIRC 256
+   * - without the neighbor read, ``DEC_OFFSET`` 0x1, soft tables at 2.16 per nat
+     - 290 (96.7 %), median 3 reads
+     - 283 (94.3 %), median 3 reads
+   * - without the neighbor read, ``DEC_OFFSET`` 0x30
+     - 292 (97.3 %), median 3 reads
+     - 292 (97.3 %), median 3 reads
+   * - the adaptive program, ``DEC_OFFSET`` 0x30
+     - 292 (97.3 %), median 3 reads
+     - 296 (98.7 %), median 3 reads
+
+``python3 -m erf_model figures --circ 256`` prints the last row, ``--plain`` the second and ``--plain --arithmetic
+0x1`` the first. ``make targets`` runs the same cases through the engine at CIRC 256, and ``make targets TARGET_CIRC=64``
+at CIRC 64.
+
+The adaptive program misses tags 69, 90, 120 and 164 at CIRC 256, and tags 15, 44, 52, 66, 81, 111, 119 and 142 at
+CIRC 64. Each runs out of program. Tags 120 and 164 at CIRC 256, and 44, 111, 119 and 142 at CIRC 64, are not decoded
+from the bound's own input either (the oracle runs above), so the decoder arithmetic limits them.
+
+Re-centering a soft read from the bin counts of the soft assembler is not part of the design. The asymmetry of the counts
+of a 7-read soft read, ``(N[1] + N[2] + N[3] - N[4] - N[5] - N[6]) / (N[1] + ... + N[6])``, follows the distance of the
+page's thresholds from their best offsets closely (correlation 0.9 to 0.99 over the set, on every threshold but the lowest
+of the lower page). But a 7-read soft decode with table 3 at each missed page's best offsets recovers only tag 90 at CIRC
+256 and tags 15, 52 and 111 at CIRC 64, so even an exact re-centering would gain at most one and three pages, and the
+median of 3 reads does not depend on it. ``python3 -m erf_model centering --circ 256 --tags 69 90 120 164`` prints
+both.
