@@ -39,6 +39,8 @@ $(eval $(call top_test,top_backpressure,TEST=case CASE_DIR=$(TOP_CASES)/many_job
 $(eval $(call top_test,top_dr1_soft_ladder,TEST=case CASE_DIR=$(TOP_CASES)/soft_ladder,1 2,))
 $(eval $(call top_test,top_dr2_soft_reverse,TEST=case CASE_DIR=$(TOP_CASES)/soft_ladder RDAT_REVERSE LAT_MIN=600 LAT_MAX=650,1,))
 $(eval $(call top_test,top_dr3_calibrate_contexts,TEST=case CASE_DIR=$(TOP_CASES)/calibrate_contexts,1,))
+$(eval $(call top_test,top_scaled_soft_ladder,TEST=case CASE_DIR=$(TOP_CASES)/soft_ladder_scaled,1 2,))
+$(eval $(call top_test,top_scaled_calibrate_contexts,TEST=case CASE_DIR=$(TOP_CASES)/calibrate_contexts_scaled,1,))
 $(eval $(call top_test,top_dr7_neighbor_open_block,TEST=case CASE_DIR=$(TOP_CASES)/neighbor_open_block,1,))
 $(eval $(call top_test,top_dr8_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1 2,))
 $(eval $(call top_test,top_dr11_weight_limit,TEST=case CASE_DIR=$(TOP_CASES)/weight_limit,1,))
