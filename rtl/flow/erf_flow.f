@@ -9,6 +9,10 @@ rtl/flow/erf_flow_alloc.v
 rtl/flow/erf_flow_watch.v
 rtl/flow/erf_flow_contexts.v
 rtl/flow/erf_flow_select.v
+rtl/flow/erf_flow_decide_step.v
+rtl/flow/erf_flow_decide_result.v
+rtl/flow/erf_flow_decide_rebuild.v
+rtl/flow/erf_flow_decide_end.v
 rtl/flow/erf_flow_decide.v
 rtl/flow/erf_flow_engine.v
 rtl/flow/erf_flow_seq.v

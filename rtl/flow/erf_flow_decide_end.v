@@ -1,0 +1,96 @@
+// Job end of the decision stage: budget cuts, write results, deadlines and aborts, and the completion record.
+// Every ending sets the outcome and reason in the record, and the completion event that follows pushes the record
+// built from it. Events of other kinds leave the record and the commands as they are.
+module erf_flow_decide_end (
+    ev_type,
+    ev_wr_ok,
+    ev_kill_abort,
+    rec,
+    reads_used,
+    retry_loaded,
+    rec_next,
+    commands,
+    cpl_record
+);
+
+  `include "erf_defs.vh"
+  `include "erf_flow_defs.vh"
+  `include "erf_raid_defs.vh"
+  `include "erf_flow_decide_defs.vh"
+
+  localparam REC_W = `ERF_FREC_W;
+
+  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire ev_wr_ok;
+  input wire ev_kill_abort;
+  input wire [REC_W-1:0] rec;
+  input wire [`ERF_BUDGET_W-1:0] reads_used;
+  input wire retry_loaded;
+  output reg [REC_W-1:0] rec_next;
+  output wire [`ERF_DCMD_W-1:0] commands;
+  output reg [255:0] cpl_record;
+
+  `include "erf_flow_decide_common.vh"
+
+  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
+
+  always @* begin
+    clear_commands(rec);
+
+    case (ev_type)
+      `ERF_EV_BUDGET_CUT: begin
+        trace(`ERF_TRC_BUDGET);
+        end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+      end
+
+      `ERF_EV_WR_DONE: begin
+        if (phase == `ERF_PHASE_WRITING) begin
+          if (ev_wr_ok && rec[`ERF_FREC_RAID_FINAL]) begin
+            end_job(`ERF_OUT_REBUILT, `ERF_RSN_NONE);
+          end else if (ev_wr_ok) begin
+            retry_write = retry_loaded;
+            end_job(`ERF_OUT_CORRECTED, `ERF_RSN_NONE);
+          end else begin
+            end_job(`ERF_OUT_DRAM_ERROR, `ERF_RSN_NONE);
+          end
+        end
+      end
+
+      `ERF_EV_KILL: begin
+        if ((phase == `ERF_PHASE_WAIT_BUF) || (phase == `ERF_PHASE_READING) || (phase == `ERF_PHASE_DECODING) ||
+            (phase == `ERF_PHASE_FITTING) || (phase == `ERF_PHASE_CALIBRATING) || (phase == `ERF_PHASE_WAIT_RAID) ||
+            (phase == `ERF_PHASE_RAID_WALK) || (phase == `ERF_PHASE_RAID_ROUND)) begin
+          trace(`ERF_TRC_ABANDONED);
+        end
+        end_job(ev_kill_abort ? `ERF_OUT_ABORTED : `ERF_OUT_TIMEOUT, `ERF_RSN_NONE);
+      end
+
+      `ERF_EV_CPL: begin
+        cpl_push = 1'b1;
+        act_cpl_done = 1'b1;
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // completion record, beat 0 in bits 63:0
+  always @* begin
+    cpl_record = 256'd0;
+    cpl_record[`ERF_CPL_TAG] = rec[`ERF_FREC_TAG];
+    cpl_record[`ERF_CPL_OUTCOME] = rec[`ERF_FREC_OUTCOME];
+    cpl_record[`ERF_CPL_REASON] = rec[`ERF_FREC_REASON];
+    cpl_record[`ERF_CPL_READS] = rec[`ERF_FREC_STARTED] ? reads_used : {`ERF_BUDGET_W{1'b0}};
+    cpl_record[`ERF_CPL_ITERS] = rec[`ERF_FREC_ITERS];
+    cpl_record[`ERF_CPL_WEIGHT_VALID] = rec[`ERF_FREC_WEIGHT_VALID];
+    cpl_record[`ERF_CPL_STEPS] = rec[`ERF_FREC_STEPS];
+    cpl_record[`ERF_CPL_WEIGHT] = rec[`ERF_FREC_WEIGHT];
+    cpl_record[64+:64] = {rec[`ERF_FREC_CNT10], rec[`ERF_FREC_CNT01], 32'd0};
+    cpl_record[128+:64] = {
+      8'd0, rec[`ERF_FREC_TRACE_COUNT], rec[`ERF_FREC_DECODES], 4'd0, rec[`ERF_FREC_LAST_STEP], rec[`ERF_FREC_OFFSETS]
+    };
+    cpl_record[192+:64] = rec[`ERF_FREC_TRACE];
+  end
+
+endmodule

@@ -1,0 +1,379 @@
+// Rebuild steps of the decision stage: the RAID unit's answers and the reads and decodes of stripe members.
+// Members land in two slots, one per landing buffer, and each round fills the slots from the RAID unit's walk, reads
+// them together and hard-decodes each, one at a time, so the decoder folds it into the accumulator. A member that
+// fails twice ends the job, and once the walk is empty the rebuilt page is decoded from the accumulator.
+module erf_flow_decide_rebuild (
+    ev_type,
+    ev_rd_status,
+    ev_rd_slot,
+    ev_dd_iters,
+    ev_dd_weight,
+    ev_dd_cnt01,
+    ev_dd_cnt10,
+    ev_dd_folded,
+    ev_grant_two,
+    ev_grant_buf0,
+    ev_grant_buf1,
+    ev_raid,
+    rec,
+    retry,
+    reads_used,
+    retry_loaded,
+    rec_next,
+    commands
+);
+
+  `include "erf_defs.vh"
+  `include "erf_flow_defs.vh"
+  `include "erf_raid_defs.vh"
+  `include "erf_flow_decide_defs.vh"
+
+  localparam REC_W = `ERF_FREC_W;
+  localparam MEMBER_W = `ERF_MEMBER_W;
+  localparam SLOT_W = `ERF_RSLOT_W;
+
+  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire [`ERF_RDONE_W-1:0] ev_rd_status;
+  input wire ev_rd_slot;
+  input wire [`ERF_ITER_W-1:0] ev_dd_iters;
+  input wire [`ERF_WEIGHT_W-1:0] ev_dd_weight;
+  input wire [`ERF_COUNT_W-1:0] ev_dd_cnt01;
+  input wire [`ERF_COUNT_W-1:0] ev_dd_cnt10;
+  input wire ev_dd_folded;
+  input wire ev_grant_two;
+  input wire [`ERF_BUF_W-1:0] ev_grant_buf0;
+  input wire [`ERF_BUF_W-1:0] ev_grant_buf1;
+  // plane and page type of a member only address its retry state, which stage 1 reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [`ERF_FRAID_W-1:0] ev_raid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [REC_W-1:0] rec;
+  input wire [`ERF_OFFSETS_W-1:0] retry;
+  input wire [`ERF_BUDGET_W-1:0] reads_used;
+  input wire retry_loaded;
+  output reg [REC_W-1:0] rec_next;
+  output wire [`ERF_DCMD_W-1:0] commands;
+
+  `include "erf_flow_decide_common.vh"
+
+  wire [`ERF_BUDGET_W-1:0] rec_budget = rec[`ERF_FREC_BUDGET];
+  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
+
+  // landing slot of a read or decode result
+  reg [SLOT_W-1:0] rd_slot;
+  reg dd_which;
+
+  // A rebuild lands its members in two slots, one per landing buffer. Each round fills the slots one RAID unit
+  // answer at a time, a failed member again and otherwise the next member of the walk, then reads them together.
+  task raid_ask;
+    input [`ERF_RC_W-1:0] kind;
+    input which;
+    input [MEMBER_W-1:0] index;
+    begin
+      raid_cmd = 1'b1;
+      raid_kind = kind;
+      raid_index = index;
+      rec_next[`ERF_FREC_RAID_FILL] = which;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_WALK;
+    end
+  endtask
+
+  task raid_fill;
+    input from_second;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    reg asked;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      asked = 1'b0;
+      if (!from_second) begin
+        if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
+          asked = 1'b1;
+        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
+          raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
+          asked = 1'b1;
+        end else begin
+          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+          rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+        end
+      end
+      if (!asked) begin
+        if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
+        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
+          raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
+        end else begin
+          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+          rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+          raid_post;
+        end
+      end
+    end
+  endtask
+
+  // reads of a filled round, or the rebuilt decode once no member is left
+  task raid_post;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    reg pend0;
+    reg pend1;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      pend0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
+      pend1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
+      if (pend0 || pend1) begin
+        read_group = 1'b1;
+        group_kind = `ERF_KIND_PAGE;
+        group_fold = `ERF_FOLD_MEMBER;
+        group_own_page = 1'b1;
+        group_series = (pend0 && pend1) ? 2'd3 : 2'd0;
+        group_first = pend0 ? 5'd0 : 5'd1;
+        group_count = (pend0 && pend1) ? 5'd2 : 5'd1;
+        group_offsets = pend0 ? slot0[`ERF_RSLOT_OFFSETS] : slot1[`ERF_RSLOT_OFFSETS];
+        group_chan = pend0 ? slot0[`ERF_RSLOT_CHAN] : slot1[`ERF_RSLOT_CHAN];
+        group_die = pend0 ? slot0[`ERF_RSLOT_DIE] : slot1[`ERF_RSLOT_DIE];
+        group_buf = pend0 ? rec_next[`ERF_FREC_BUF] : rec_next[`ERF_FREC_NBUF];
+        group_chan1 = slot1[`ERF_RSLOT_CHAN];
+        group_die1 = slot1[`ERF_RSLOT_DIE];
+        group_offsets1 = slot1[`ERF_RSLOT_OFFSETS];
+        group_buf1 = rec_next[`ERF_FREC_NBUF];
+        if (pend0) begin
+          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
+        end
+        if (pend1) begin
+          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
+        end
+        rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+        rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_ROUND;
+      end else begin
+        // every surviving member is folded in, so the landing buffers go back
+        drop_buffers;
+        rec_next[`ERF_FREC_RAID_FINAL] = 1'b1;
+        rec_next[`ERF_FREC_DECODED] = 1'b1;
+        decode = 1'b1;
+        decode_src_acc = 1'b1;
+        decode_llr_sel = `ERF_LLR_RAID;
+        decode_reads = 3'd1;
+        decode_defect = 2'd0;
+        decode_first = 1'b0;
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
+      end
+    end
+  endtask
+
+  // hard decode of one landed member, checked and then folded by the decoder
+  task raid_decode;
+    input which;
+    reg [SLOT_W-1:0] slot;
+    begin
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      decode = 1'b1;
+      decode_llr_sel = `ERF_LLR_HARD;
+      decode_buf = which ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
+      decode_nbuf = decode_buf;
+      decode_reads = 3'd1;
+      decode_first = 1'b0;
+      decode_member = 1'b1;
+      decode_parity = slot[`ERF_RSLOT_PARITY];
+      decode_index = slot[`ERF_RSLOT_INDEX];
+      decode_defect = 2'd0;
+      decode_output = !slot[`ERF_RSLOT_PARITY];
+      rec_next[`ERF_FREC_DECODED] = 1'b1;
+      slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DECODING;
+      if (which) begin
+        rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+      end else begin
+        rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+      end
+    end
+  endtask
+
+  // a member that fails a second time ends the job
+  task raid_failed;
+    input which;
+    reg [SLOT_W-1:0] slot;
+    begin
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      if (slot[`ERF_RSLOT_FAILED]) begin
+        trace(`ERF_TRC_MEMBER_FAIL);
+        end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+      end else begin
+        slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_FAILED;
+        slot[`ERF_RSLOT_FAILED] = 1'b1;
+        if (which) begin
+          rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+        end else begin
+          rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+        end
+      end
+    end
+  endtask
+
+  // The context keeps at most one decode in the decoder's queue, so a landed member waits for its partner's result.
+  // A round ends when neither slot has a read or decode out.
+  task raid_settle;
+    reg [`ERF_RSTATE_W-1:0] state0;
+    reg [`ERF_RSTATE_W-1:0] state1;
+    begin
+      if (!act_end) begin
+        state0 = rec_next[`ERF_FREC_RAID_STATE0];
+        state1 = rec_next[`ERF_FREC_RAID_STATE1];
+        if ((state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_DECODING)) begin
+          if (state0 == `ERF_RSTATE_READ_IN) begin
+            raid_decode(1'b0);
+          end else if (state1 == `ERF_RSTATE_READ_IN) begin
+            raid_decode(1'b1);
+          end
+        end
+        state0 = rec_next[`ERF_FREC_RAID_STATE0];
+        state1 = rec_next[`ERF_FREC_RAID_STATE1];
+        if ((state0 != `ERF_RSTATE_READING) && (state0 != `ERF_RSTATE_READ_IN) &&
+            (state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_READING) &&
+            (state1 != `ERF_RSTATE_READ_IN) && (state1 != `ERF_RSTATE_DECODING)) begin
+          raid_fill(1'b0);
+        end
+      end
+    end
+  endtask
+
+  // a RAID unit answer: the rebuild's accumulator or a refusal, or the member for a slot
+  task raid_event;
+    input [`ERF_FRAID_W-1:`ERF_FRAID_PARITY] answer;
+    input [`ERF_PHASE_W-1:0] now;
+    input [`ERF_BUDGET_W-1:0] used;
+    input [`ERF_BUDGET_W-1:0] budget;
+    input offsets_loaded;
+    input [`ERF_OFFSETS_W-1:0] offsets;
+    reg which;
+    reg [SLOT_W-1:0] slot;
+    reg planned;
+    begin
+      which = rec_next[`ERF_FREC_RAID_FILL];
+      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
+      planned = which && (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING);
+      if (!answer[`ERF_FRAID_MEMBER]) begin
+        if (now == `ERF_PHASE_WAIT_RAID) begin
+          case (answer[`ERF_FRAID_ANSWER])
+            `ERF_RA_READY: begin
+              rec_next[`ERF_FREC_RAID_ACC] = answer[`ERF_FRAID_ACC];
+              ask_buffers(1'b1, 1'b0);
+            end
+            `ERF_RA_BUDGET: begin
+              trace(`ERF_TRC_BUDGET);
+              end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+            end
+            `ERF_RA_NOT_IN_GROUP: begin
+              bad_job = 1'b1;
+              end_job(`ERF_OUT_BAD_JOB, `ERF_RSN_NOT_IN_GROUP);
+            end
+            default: begin
+              trace(`ERF_TRC_MEMBER_FAIL);
+              end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+            end
+          endcase
+        end
+      end else if (now == `ERF_PHASE_RAID_WALK) begin
+        if (answer[`ERF_FRAID_NONE]) begin
+          rec_next[`ERF_FREC_RAID_EMPTY] = 1'b1;
+          slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+        end else if (!fits(used, {5'd0, planned} + 6'd1, budget)) begin
+          trace(`ERF_TRC_MEMBER_FAIL);
+          end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+        end else begin
+          slot[`ERF_RSLOT_FAILED] = (slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED);
+          slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_PENDING;
+          slot[`ERF_RSLOT_INDEX] = answer[`ERF_FRAID_INDEX];
+          slot[`ERF_RSLOT_CHAN] = answer[`ERF_FRAID_CHAN];
+          slot[`ERF_RSLOT_DIE] = answer[`ERF_FRAID_DIE];
+          slot[`ERF_RSLOT_PARITY] = answer[`ERF_FRAID_PARITY];
+          slot[`ERF_RSLOT_OFFSETS] = offsets_loaded ? offsets : {`ERF_OFFSETS_W{1'b0}};
+          buf_setup = 1'b1;
+          setup_buf = which ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
+          setup_clear = 1'b1;
+          setup_total = 3'd1;
+        end
+        if (!act_end) begin
+          if (which) begin
+            rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+            raid_post;
+          end else begin
+            rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+            raid_fill(1'b1);
+          end
+        end
+      end
+    end
+  endtask
+
+  always @* begin
+    clear_commands(rec);
+    rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
+    dd_which = 1'b0;
+
+    case (ev_type)
+      `ERF_EV_GRANT: begin
+        if (phase == `ERF_PHASE_WAIT_BUF) begin
+          take_grant(ev_grant_two, ev_grant_buf0, ev_grant_buf1, reads_used);
+          if (!act_end) begin
+            rec_next[`ERF_FREC_RAID_EMPTY] = 1'b0;
+            rec_next[`ERF_FREC_RAID_SLOT0] = {SLOT_W{1'b0}};
+            rec_next[`ERF_FREC_RAID_SLOT1] = {SLOT_W{1'b0}};
+            raid_fill(1'b0);
+          end
+        end
+      end
+
+      `ERF_EV_RAID: begin
+        raid_event(ev_raid[`ERF_FRAID_W-1:`ERF_FRAID_PARITY], phase, reads_used, rec_budget, retry_loaded, retry);
+      end
+
+      `ERF_EV_RD_DONE: begin
+        if (phase == `ERF_PHASE_RAID_ROUND) begin
+          rd_slot = ev_rd_slot ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+          if (rd_slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING) begin
+            if (ev_rd_status == `ERF_RDONE_OK) begin
+              rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_READ_IN;
+              if (ev_rd_slot) begin
+                rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
+              end else begin
+                rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
+              end
+            end else begin
+              raid_failed(ev_rd_slot);
+            end
+            raid_settle;
+          end
+        end
+      end
+
+      `ERF_EV_DECODE: begin
+        if (phase == `ERF_PHASE_RAID_ROUND) begin
+          // a stripe member counts once the decoder has folded it in
+          count_decode(ev_dd_iters, ev_dd_weight, ev_dd_cnt01, ev_dd_cnt10);
+          rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
+          dd_which = (rd_slot[`ERF_RSLOT_STATE] != `ERF_RSTATE_DECODING);
+          rd_slot  = dd_which ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+          if (ev_dd_folded) begin
+            rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DONE;
+            if (dd_which) begin
+              rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
+            end else begin
+              rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
+            end
+          end else begin
+            raid_failed(dd_which);
+          end
+          raid_settle;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+endmodule

@@ -1,0 +1,119 @@
+// Decode results of the decision stage, with the calibration and bias results around them.
+// A good decode goes to the writer, a failed one asks the calibration for a bias and then takes the step's failure
+// target, and a first syndrome weight past the threshold escalates to RAID. The rebuilt page of a RAID step ends here
+// too, and its accumulator goes back to the RAID unit whatever the result.
+module erf_flow_decide_result (
+    ev_type,
+    ev_ghost,
+    ev_dd_converged,
+    ev_dd_crc_ok,
+    ev_dd_early,
+    ev_dd_iters,
+    ev_dd_weight,
+    ev_dd_cnt01,
+    ev_dd_cnt10,
+    ev_dd_slot,
+    ev_bias_offsets,
+    raid_step_valid,
+    raid_step_index,
+    rec,
+    rec_next,
+    commands
+);
+
+  `include "erf_defs.vh"
+  `include "erf_flow_defs.vh"
+  `include "erf_raid_defs.vh"
+  `include "erf_flow_decide_defs.vh"
+
+  localparam REC_W = `ERF_FREC_W;
+
+  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire ev_ghost;
+  input wire ev_dd_converged;
+  input wire ev_dd_crc_ok;
+  input wire ev_dd_early;
+  input wire [`ERF_ITER_W-1:0] ev_dd_iters;
+  input wire [`ERF_WEIGHT_W-1:0] ev_dd_weight;
+  input wire [`ERF_COUNT_W-1:0] ev_dd_cnt01;
+  input wire [`ERF_COUNT_W-1:0] ev_dd_cnt10;
+  input wire ev_dd_slot;
+  input wire [`ERF_OFFSETS_W-1:0] ev_bias_offsets;
+  input wire raid_step_valid;
+  input wire [`ERF_STEP_W-1:0] raid_step_index;
+  input wire [REC_W-1:0] rec;
+  output reg [REC_W-1:0] rec_next;
+  output wire [`ERF_DCMD_W-1:0] commands;
+
+  `include "erf_flow_decide_common.vh"
+
+  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
+
+  // a corrected page goes to the writer from its output slot
+  task write_page;
+    input slot;
+    begin
+      trace(`ERF_TRC_DECODE_OK);
+      rec_next[`ERF_FREC_SLOT] = slot;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_WRITING;
+      write = 1'b1;
+      act_write_pending = 1'b1;
+    end
+  endtask
+
+  always @* begin
+    clear_commands(rec);
+
+    case (ev_type)
+      `ERF_EV_LLR: begin
+        if (phase == `ERF_PHASE_CALIBRATING) begin
+          trace(`ERF_TRC_CAL_OK);
+          rec_next[`ERF_FREC_CAL_VALID] = 1'b1;
+          start_decode(`ERF_LLR_CAL, rec[`ERF_FREC_TALLY_NEIGHBOR]);
+        end
+      end
+
+      `ERF_EV_DECODE: begin
+        if (ev_ghost) begin
+          write = 1'b1;
+        end else if (phase == `ERF_PHASE_DECODING) begin
+          count_decode(ev_dd_iters, ev_dd_weight, ev_dd_cnt01, ev_dd_cnt10);
+          rec_next[`ERF_FREC_TALLY_VALID] = 1'b1;
+          if (rec[`ERF_FREC_RAID_FINAL]) begin
+            // rebuilt page
+            rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+            raid_cmd = 1'b1;
+            raid_kind = `ERF_RC_RELEASE;
+            if (ev_dd_converged && ev_dd_crc_ok) begin
+              write_page(ev_dd_slot);
+            end else begin
+              trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
+              rec_next[`ERF_FREC_RAID_FINAL] = 1'b0;
+              take_target(rec[`ERF_FREC_FAIL_TGT]);
+            end
+          end else if (ev_dd_early) begin
+            trace(`ERF_TRC_EARLY_RAID);
+            escalate(raid_step_valid, raid_step_index);
+          end else if (ev_dd_converged && ev_dd_crc_ok) begin
+            write_page(ev_dd_slot);
+          end else begin
+            trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
+            rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_BIASING;
+            bias = 1'b1;
+          end
+        end
+      end
+
+      `ERF_EV_BIAS: begin
+        if (phase == `ERF_PHASE_BIASING) begin
+          rec_next[`ERF_FREC_OFFSETS] = ev_bias_offsets;
+          take_target(rec[`ERF_FREC_FAIL_TGT]);
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+endmodule
