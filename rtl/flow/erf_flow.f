@@ -14,5 +14,7 @@ rtl/flow/erf_flow_decide_result.v
 rtl/flow/erf_flow_decide_rebuild.v
 rtl/flow/erf_flow_decide_end.v
 rtl/flow/erf_flow_decide.v
+rtl/flow/erf_flow_engine_fetch.v
+rtl/flow/erf_flow_engine_act.v
 rtl/flow/erf_flow_engine.v
 rtl/flow/erf_flow_seq.v

@@ -175,14 +175,9 @@ module erf_flow_engine (
   localparam OSET_ADDR_W = `ERF_OSET_W + `ERF_PTYPE_W;
   localparam MEMBER_W = 5;
   localparam PROG_WORDS = `ERF_PROGRAMS * `ERF_STEPS;
-  localparam DC_W = CTX_W + G + 2 * `ERF_BUF_W + `ERF_LLR_SEL_W + 3 + `ERF_ITER_W + 1 + 2 + 1 + 3 + MEMBER_W + 1;
-  localparam WR_W = CTX_W + G + 1 + `ERF_ADDR_W;
-  localparam WR_DEPTH = CONTEXTS + 2;
-  localparam CQ_W = 256 + 32;
-  localparam CQ_DEPTH = 4;
-  localparam [3:0] CQ_SPARE = CQ_DEPTH - 1;
   localparam PAY_W = `ERF_FJOB_W + `ERF_RDONE_W + 3 + `ERF_ITER_W + `ERF_WEIGHT_W + 2 * `ERF_COUNT_W + 1 +
       `ERF_OFFSETS_W + 1 + 1 + 2 * `ERF_BUF_W + `ERF_STEP_W + 1 + `ERF_OFFSET_W + 1 + 2 + `ERF_FRAID_W;
+
 
   input wire clk;
   input wire rst;
@@ -341,11 +336,7 @@ module erf_flow_engine (
   output wire [255:0] cq_record;
   output wire [31:0] cq_accept_time;
 
-  // stage 1, table reads
-  wire ev_job_good = (ev_type == `ERF_EV_JOB) && !ev_job[`ERF_FJOB_BAD];
-  wire ev_step = (ev_type == `ERF_EV_STEP);
-  wire ev_needs_record = !ev_ghost && (ev_type != `ERF_EV_JOB);
-  wire ev_member = (ev_type == `ERF_EV_RAID) && ev_raid[`ERF_FRAID_MEMBER] && !ev_raid[`ERF_FRAID_NONE];
+  // stages 1 and 2, table reads and values
   wire [PAY_W-1:0] ev_payload = {
     ev_job,
     ev_rd_status,
@@ -371,164 +362,83 @@ module erf_flow_engine (
     ev_raid
   };
 
-  assign prog_rd_en = !rst && ev_valid && (ev_job_good || ev_step);
-  assign prog_rd_addr = ev_step ? {ev_step_prog, ev_step_index} : {ev_job[`ERF_FJOB_PROG], {`ERF_STEP_W{1'b0}}};
-  // a stripe member reads at the retry state of its own die
-  assign retry_rd_en = !rst && ev_valid && (ev_job_good || ev_member);
-  assign retry_rd_addr = ev_member ? {
-    ev_raid[`ERF_FRAID_CHAN], ev_raid[`ERF_FRAID_DIE], ev_raid[`ERF_FRAID_PLANE], ev_raid[`ERF_FRAID_PTYPE]
-  } : {
-    ev_job[`ERF_FJOB_CHAN], ev_job[`ERF_FJOB_DIE], ev_job[`ERF_FJOB_PLANE], ev_job[`ERF_FJOB_PTYPE]
-  };
+  wire p2_valid;
+  wire [`ERF_EV_W-1:0] p2_type;
+  wire p3_valid;
+  wire [`ERF_EV_W-1:0] p3_type;
+  wire [CTX_W-1:0] p3_ctx;
+  wire [G-1:0] p3_gen;
+  wire p3_ghost;
+  wire [PAY_W-1:0] p3_payload;
+  wire [REC_W-1:0] p3_rec;
+  wire [63:0] p3_step_word;
+  wire p3_step_ok;
+  wire [`ERF_OFFSETS_W-1:0] p3_oset;
+  wire [`ERF_OFFSETS_W-1:0] p3_retry;
+  wire [`ERF_BUDGET_W-1:0] p3_used;
+  wire p3_plan_extend;
+  wire [5:0] p3_plan_count;
+  wire [5:0] p3_plan_full;
+  wire [3:0] p3_plan_mask;
+  wire p3_raid_valid;
+  wire [`ERF_STEP_W-1:0] p3_raid_index;
+  wire p4_valid;
+  wire p4_rec_write;
+  wire [CTX_W-1:0] p4_ctx;
+  wire [REC_W-1:0] p4_rec;
 
-  wire [REC_W-1:0] rec_rd_data;
-  reg p4_valid;
-  reg p4_rec_write;
-  reg [CTX_W-1:0] p4_ctx;
-  reg [REC_W-1:0] p4_rec;
-
-  erf_ram_1r1w #(
-      .DEPTH(CONTEXTS),
-      .WIDTH(REC_W)
-  ) u_records (
-      .clk    (clk),
-      .rd_en  (!rst && ev_valid && ev_needs_record),
-      .rd_addr(ev_ctx),
-      .rd_data(rec_rd_data),
-      .wr_en  (!rst && p4_valid && p4_rec_write),
-      .wr_addr(p4_ctx),
-      .wr_data(p4_rec)
+  erf_flow_engine_fetch #(
+      .CONTEXTS (CONTEXTS),
+      .SOFT_BITS(SOFT_BITS),
+      .PAY_W    (PAY_W)
+  ) u_fetch (
+      .clk           (clk),
+      .rst           (rst),
+      .ev_valid      (ev_valid),
+      .ev_type       (ev_type),
+      .ev_ctx        (ev_ctx),
+      .ev_gen        (ev_gen),
+      .ev_ghost      (ev_ghost),
+      .ev_job        (ev_job),
+      .ev_step_prog  (ev_step_prog),
+      .ev_step_index (ev_step_index),
+      .ev_raid       (ev_raid),
+      .ev_payload    (ev_payload),
+      .raid_steps    (raid_steps),
+      .prog_rd_en    (prog_rd_en),
+      .prog_rd_addr  (prog_rd_addr),
+      .prog_rd_data  (prog_rd_data),
+      .oset_index    (oset_index),
+      .oset_data     (oset_data),
+      .retry_rd_en   (retry_rd_en),
+      .retry_rd_addr (retry_rd_addr),
+      .retry_rd_data (retry_rd_data),
+      .reads_used    (reads_used),
+      .p4_valid      (p4_valid),
+      .p4_rec_write  (p4_rec_write),
+      .p4_ctx        (p4_ctx),
+      .p4_rec        (p4_rec),
+      .p2_valid      (p2_valid),
+      .p2_type       (p2_type),
+      .p3_valid      (p3_valid),
+      .p3_type       (p3_type),
+      .p3_ctx        (p3_ctx),
+      .p3_gen        (p3_gen),
+      .p3_ghost      (p3_ghost),
+      .p3_payload    (p3_payload),
+      .p3_rec        (p3_rec),
+      .p3_step_word  (p3_step_word),
+      .p3_step_ok    (p3_step_ok),
+      .p3_oset       (p3_oset),
+      .p3_retry      (p3_retry),
+      .p3_used       (p3_used),
+      .p3_plan_extend(p3_plan_extend),
+      .p3_plan_count (p3_plan_count),
+      .p3_plan_full  (p3_plan_full),
+      .p3_plan_mask  (p3_plan_mask),
+      .p3_raid_valid (p3_raid_valid),
+      .p3_raid_index (p3_raid_index)
   );
-
-  reg p2_valid;
-  reg [`ERF_PTYPE_W-1:0] p2_job_ptype;
-  reg [`ERF_WL_W-1:0] p2_job_wl;
-  reg [`ERF_PROG_W-1:0] p2_job_prog;
-  reg [`ERF_EV_W-1:0] p2_type;
-  reg [CTX_W-1:0] p2_ctx;
-  reg [G-1:0] p2_gen;
-  reg p2_ghost;
-  reg [PAY_W-1:0] p2_payload;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p2_valid <= 1'b0;
-    end else begin
-      p2_valid <= ev_valid;
-    end
-    p2_type <= ev_type;
-    p2_ctx <= ev_ctx;
-    p2_gen <= ev_gen;
-    p2_ghost <= ev_ghost;
-    p2_payload <= ev_payload;
-    p2_job_ptype <= ev_job[`ERF_FJOB_PTYPE];
-    p2_job_wl <= ev_job[`ERF_FJOB_WL];
-    p2_job_prog <= ev_job[`ERF_FJOB_PROG];
-  end
-
-  // stage 2, table values
-  wire [`ERF_PTYPE_W-1:0] p2_ptype = (p2_type == `ERF_EV_JOB) ? p2_job_ptype : rec_rd_data[`ERF_FREC_PTYPE];
-  wire step_low_ok;
-  wire step_high_ok;
-
-  assign oset_index = {prog_rd_data[`ERF_STEP_OSET], p2_ptype};
-
-  erf_flow_step_check #(
-      .SOFT_BITS(SOFT_BITS)
-  ) u_step_check (
-      .step_word(prog_rd_data),
-      .low_ok   (step_low_ok),
-      .high_ok  (step_high_ok)
-  );
-
-  // read plan of a starting step; a new job holds no buffer
-  wire p2_job = (p2_type == `ERF_EV_JOB);
-  wire plan_extend;
-  wire [5:0] plan_count;
-  wire [5:0] plan_full;
-  wire [3:0] plan_mask;
-
-  erf_flow_step_plan u_step_plan (
-      .step_word (prog_rd_data),
-      .held_reads(p2_job ? 3'd0 : rec_rd_data[`ERF_FREC_HELD_READS]),
-      .held_delta(rec_rd_data[`ERF_FREC_HELD_DELTA]),
-      .center    (rec_rd_data[`ERF_FREC_CENTER]),
-      .offsets   (rec_rd_data[`ERF_FREC_OFFSETS]),
-      .ptype     (p2_ptype),
-      .wl        (p2_job ? p2_job_wl : rec_rd_data[`ERF_FREC_WL]),
-      .extend    (plan_extend),
-      .count     (plan_count),
-      .full      (plan_full),
-      .sweep_mask(plan_mask)
-  );
-
-  // first RAID step of the job's program, for a dead-die escalation
-  wire [`ERF_PROG_W-1:0] p2_prog = p2_job ? p2_job_prog : rec_rd_data[`ERF_FREC_PROG];
-  wire [`ERF_STEPS-1:0] p2_raid_steps = raid_steps[{p2_prog, {`ERF_STEP_W{1'b0}}}+:`ERF_STEPS];
-  reg [`ERF_STEP_W-1:0] p2_raid_index;
-  integer r;
-
-  always @* begin
-    p2_raid_index = {`ERF_STEP_W{1'b0}};
-    for (r = `ERF_STEPS - 1; r >= 0; r = r - 1) begin
-      if (p2_raid_steps[r]) begin
-        p2_raid_index = r[`ERF_STEP_W-1:0];
-      end
-    end
-  end
-
-  wire [`ERF_BUDGET_W-1:0] used_of[0:CONTEXTS-1];
-
-  generate
-    genvar k;
-    for (k = 0; k < CONTEXTS; k = k + 1) begin : g_used
-      assign used_of[k] = reads_used[k*`ERF_BUDGET_W+:`ERF_BUDGET_W];
-    end
-  endgenerate
-
-  reg p3_valid;
-  reg [`ERF_EV_W-1:0] p3_type;
-  reg [CTX_W-1:0] p3_ctx;
-  reg [G-1:0] p3_gen;
-  reg p3_ghost;
-  reg [PAY_W-1:0] p3_payload;
-  reg [REC_W-1:0] p3_rec;
-  reg [63:0] p3_step_word;
-  reg p3_step_ok;
-  reg [`ERF_OFFSETS_W-1:0] p3_oset;
-  reg [`ERF_OFFSETS_W-1:0] p3_retry;
-  reg [`ERF_BUDGET_W-1:0] p3_used;
-  reg p3_plan_extend;
-  reg [5:0] p3_plan_count;
-  reg [5:0] p3_plan_full;
-  reg [3:0] p3_plan_mask;
-  reg p3_raid_valid;
-  reg [`ERF_STEP_W-1:0] p3_raid_index;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p3_valid <= 1'b0;
-    end else begin
-      p3_valid <= p2_valid;
-    end
-    p3_type <= p2_type;
-    p3_ctx <= p2_ctx;
-    p3_gen <= p2_gen;
-    p3_ghost <= p2_ghost;
-    p3_payload <= p2_payload;
-    p3_rec <= rec_rd_data;
-    p3_step_word <= prog_rd_data;
-    p3_step_ok <= step_low_ok && step_high_ok;
-    p3_oset <= oset_data;
-    p3_retry <= retry_rd_data;
-    p3_used <= used_of[p2_ctx];
-    p3_plan_extend <= plan_extend;
-    p3_plan_count <= plan_count;
-    p3_plan_full <= plan_full;
-    p3_plan_mask <= plan_mask;
-    p3_raid_valid <= |p2_raid_steps;
-    p3_raid_index <= p2_raid_index;
-  end
 
   // stage 3, decision
   wire [`ERF_FJOB_W-1:0] d_job;
@@ -744,371 +654,212 @@ module erf_flow_engine (
   );
 
   // stage 4, actions
-  reg p4_ghost;
-  reg [G-1:0] p4_gen_next;
-  reg p4_act_start;
-  reg p4_act_end;
-  reg p4_act_gen_inc;
-  reg p4_act_write_pending;
-  reg p4_act_cpl_done;
-  reg p4_job_start;
-  reg p4_read_group;
-  reg p4_group_kind;
-  reg [2:0] p4_group_level;
-  reg [1:0] p4_group_series;
-  reg [4:0] p4_group_first;
-  reg [4:0] p4_group_count;
-  reg [7:0] p4_group_delta;
-  reg [`ERF_FOLD_W-1:0] p4_group_fold;
-  reg p4_group_own_page;
-  reg [`ERF_OFFSETS_W-1:0] p4_group_offsets;
-  reg [`ERF_BUF_W-1:0] p4_group_buf;
-  reg [`ERF_WL_W-1:0] p4_group_wl;
-  reg p4_buf_setup;
-  reg [`ERF_BUF_W-1:0] p4_setup_buf;
-  reg p4_setup_clear;
-  reg [2:0] p4_setup_total;
-  reg p4_setup_neighbor;
-  reg p4_setup_ones;
-  reg p4_decode;
-  reg [`ERF_BUF_W-1:0] p4_decode_buf;
-  reg [`ERF_BUF_W-1:0] p4_decode_nbuf;
-  reg [`ERF_LLR_SEL_W-1:0] p4_decode_llr_sel;
-  reg [2:0] p4_decode_reads;
-  reg [`ERF_ITER_W-1:0] p4_decode_iter_limit;
-  reg p4_decode_first;
-  reg p4_write;
-  reg [G-1:0] p4_write_gen;
-  reg p4_write_slot;
-  reg p4_bias;
-  reg [`ERF_COUNT_W-1:0] p4_cnt01;
-  reg [`ERF_COUNT_W-1:0] p4_cnt10;
-  reg p4_alloc_request;
-  reg p4_alloc_two;
-  reg p4_alloc_keep;
-  reg p4_alloc_release;
-  reg p4_fit_request;
-  reg [`ERF_OFFSET_W-1:0] p4_fit_offset;
-  reg [7:0] p4_fit_step;
-  reg p4_llr_request;
-  reg p4_llr_neighbor;
-  reg p4_retry_write;
-  reg [`ERF_RETRY_IDX_W-1:0] p4_retry_index;
-  reg p4_step_push;
-  reg [`ERF_STEP_W-1:0] p4_step_target;
-  reg p4_cpl_push;
-  reg [255:0] p4_cpl_record;
-  reg p4_bad_job;
-  reg [`ERF_CHAN_W-1:0] p4_group_chan;
-  reg [`ERF_DIE_W-1:0] p4_group_die;
-  reg [`ERF_CHAN_W-1:0] p4_group_chan1;
-  reg [`ERF_DIE_W-1:0] p4_group_die1;
-  reg [`ERF_OFFSETS_W-1:0] p4_group_offsets1;
-  reg [`ERF_BUF_W-1:0] p4_group_buf1;
-  reg p4_raid_cmd;
-  reg [1:0] p4_raid_kind;
-  reg p4_raid_acc;
-  reg [MEMBER_W-1:0] p4_raid_index;
-  reg [`ERF_BUDGET_W-1:0] p4_raid_left;
-  reg p4_decode_member;
-  reg p4_decode_parity;
-  reg p4_decode_acc;
-  reg [MEMBER_W-1:0] p4_decode_index;
-  reg p4_decode_src_acc;
-  reg [1:0] p4_decode_defect;
-  reg p4_decode_output;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p4_valid <= 1'b0;
-    end else begin
-      p4_valid <= p3_valid;
-    end
-    p4_ctx <= p3_ctx;
-    p4_ghost <= p3_ghost;
-    p4_rec_write <= d_rec_write;
-    p4_rec <= d_rec_next;
-    p4_gen_next <= d_gen_next;
-    p4_act_start <= d_act_start;
-    p4_act_end <= d_act_end;
-    p4_act_gen_inc <= d_act_gen_inc;
-    p4_act_write_pending <= d_act_write_pending;
-    p4_act_cpl_done <= d_act_cpl_done;
-    p4_job_start <= d_job_start;
-    p4_read_group <= d_read_group;
-    p4_group_kind <= d_group_kind;
-    p4_group_level <= d_group_level;
-    p4_group_series <= d_group_series;
-    p4_group_first <= d_group_first;
-    p4_group_count <= d_group_count;
-    p4_group_delta <= d_group_delta;
-    p4_group_fold <= d_group_fold;
-    p4_group_own_page <= d_group_own_page;
-    p4_group_offsets <= d_group_offsets;
-    p4_group_buf <= d_group_buf;
-    p4_group_wl <= d_group_wl;
-    p4_buf_setup <= d_buf_setup;
-    p4_setup_buf <= d_setup_buf;
-    p4_setup_clear <= d_setup_clear;
-    p4_setup_total <= d_setup_total;
-    p4_setup_neighbor <= d_setup_neighbor;
-    p4_setup_ones <= d_setup_ones;
-    p4_decode <= d_decode;
-    p4_decode_buf <= d_decode_buf;
-    p4_decode_nbuf <= d_decode_nbuf;
-    p4_decode_llr_sel <= d_decode_llr_sel;
-    p4_decode_reads <= d_decode_reads;
-    p4_decode_iter_limit <= d_decode_iter_limit;
-    p4_decode_first <= d_decode_first;
-    p4_write <= d_write;
-    p4_write_gen <= d_write_gen;
-    p4_write_slot <= d_dd_slot;
-    p4_bias <= d_bias;
-    p4_cnt01 <= d_dd_cnt01;
-    p4_cnt10 <= d_dd_cnt10;
-    p4_alloc_request <= d_alloc_request;
-    p4_alloc_two <= d_alloc_two;
-    p4_alloc_keep <= d_alloc_keep;
-    p4_alloc_release <= d_alloc_release;
-    p4_fit_request <= d_fit_request;
-    p4_fit_offset <= d_fit_req_offset;
-    p4_fit_step <= d_fit_step;
-    p4_llr_request <= d_llr_request;
-    p4_llr_neighbor <= d_llr_neighbor;
-    p4_retry_write <= d_retry_write;
-    p4_retry_index <= d_retry_index;
-    p4_step_push <= d_step_push;
-    p4_step_target <= d_step_target;
-    p4_cpl_push <= d_cpl_push;
-    p4_cpl_record <= d_cpl_record;
-    p4_bad_job <= d_bad_job;
-    p4_group_chan <= d_group_chan;
-    p4_group_die <= d_group_die;
-    p4_group_chan1 <= d_group_chan1;
-    p4_group_die1 <= d_group_die1;
-    p4_group_offsets1 <= d_group_offsets1;
-    p4_group_buf1 <= d_group_buf1;
-    p4_raid_cmd <= d_raid_cmd;
-    p4_raid_kind <= d_raid_kind;
-    p4_raid_acc <= d_raid_acc;
-    p4_raid_index <= d_raid_index;
-    p4_raid_left <= d_raid_left;
-    p4_decode_member <= d_decode_member;
-    p4_decode_parity <= d_decode_parity;
-    p4_decode_acc <= d_decode_acc;
-    p4_decode_index <= d_decode_index;
-    p4_decode_src_acc <= d_decode_src_acc;
-    p4_decode_defect <= d_decode_defect;
-    p4_decode_output <= d_decode_output;
-  end
-
-  wire live = p4_valid && !p4_ghost;
-
-  assign act_valid = live;
-  assign act_ctx = p4_ctx;
-  assign act_start = p4_act_start;
-  assign act_end = p4_act_end;
-  assign act_gen_inc = p4_act_gen_inc;
-  assign act_write_pending = p4_act_write_pending;
-  assign act_cpl_done = p4_act_cpl_done;
-  assign bad_job = live && p4_bad_job;
-
-  // internal commands
-  assign step_push = live && p4_step_push;
-  assign step_ctx = p4_ctx;
-  assign step_gen = p4_gen_next;
-  assign step_prog = p4_rec[`ERF_FREC_PROG];
-  assign step_index = p4_step_target;
-  assign alloc_req_valid = live && p4_alloc_request;
-  assign alloc_req_ctx = p4_ctx;
-  assign alloc_req_gen = p4_gen_next;
-  assign alloc_req_two = p4_alloc_two;
-  assign alloc_req_keep = p4_alloc_keep;
-  assign alloc_release_valid = live && p4_alloc_release;
-  assign alloc_release_ctx = p4_ctx;
-  assign retry_wr_en = !rst && live && p4_retry_write;
-  assign retry_wr_addr = p4_retry_index;
-  assign retry_wr_data = p4_rec[`ERF_FREC_OFFSETS];
-
-  // read issuer
-  assign job_start_valid = live && p4_job_start;
-  assign job_start_ctx = p4_ctx;
-  assign job_start_budget = p4_rec[`ERF_FREC_BUDGET];
-  assign rg_valid = live && p4_read_group;
-  assign rg_ctx = p4_ctx;
-  assign rg_gen = p4_gen_next;
-  assign rg_kind = p4_group_kind;
-  assign rg_level = p4_group_level;
-  assign rg_series = p4_group_series;
-  assign rg_first = p4_group_first;
-  assign rg_count = p4_group_count;
-  assign rg_delta = p4_group_delta;
-  assign rg_offsets = p4_group_offsets;
-  assign rg_buf = p4_group_buf;
-  assign rg_fold = p4_group_fold;
-  assign rg_own_page = p4_group_own_page;
-  assign rg_chan = p4_group_chan;
-  assign rg_die = p4_group_die;
-  assign rg_plane = p4_rec[`ERF_FREC_PLANE];
-  assign rg_ptype = p4_rec[`ERF_FREC_PTYPE];
-  assign rg_block = p4_rec[`ERF_FREC_BLOCK];
-  assign rg_wl = p4_group_wl;
-  assign rg_chan1 = p4_group_chan1;
-  assign rg_die1 = p4_group_die1;
-  assign rg_offsets1 = p4_group_offsets1;
-  assign rg_buf1 = p4_group_buf1;
-
-  // RAID unit
-  assign rc_valid = live && p4_raid_cmd;
-  assign rc_kind = p4_raid_kind;
-  assign rc_ctx = p4_ctx;
-  assign rc_gen = p4_gen_next;
-  assign rc_acc = p4_raid_acc;
-  assign rc_index = p4_raid_index;
-  assign rc_chan = p4_rec[`ERF_FREC_CHAN];
-  assign rc_die = p4_rec[`ERF_FREC_DIE];
-  assign rc_plane = p4_rec[`ERF_FREC_PLANE];
-  assign rc_ptype = p4_rec[`ERF_FREC_PTYPE];
-  assign rc_left = p4_raid_left;
-
-  // soft assembler
-  assign buf_setup_valid = live && p4_buf_setup;
-  assign buf_setup_buf = p4_setup_buf;
-  assign buf_setup_clear = p4_setup_clear;
-  assign buf_setup_total = p4_setup_total;
-  assign buf_setup_neighbor = p4_setup_neighbor;
-  assign buf_setup_ones = p4_setup_ones;
-
-  // threshold calibration
-  assign bias_req_valid = live && p4_bias;
-  assign bias_req_ctx = p4_ctx;
-  assign bias_req_gen = p4_gen_next;
-  assign bias_req_ptype = p4_rec[`ERF_FREC_PTYPE];
-  assign bias_req_offsets = p4_rec[`ERF_FREC_OFFSETS];
-  assign bias_req_cnt01 = p4_cnt01;
-  assign bias_req_cnt10 = p4_cnt10;
-  assign fit_req_valid = live && p4_fit_request;
-  assign fit_req_ctx = p4_ctx;
-  assign fit_req_gen = p4_gen_next;
-  assign fit_req_offset = p4_fit_offset;
-  assign fit_req_step = p4_fit_step;
-
-  // LLR calibration
-  assign llr_req_valid = live && p4_llr_request;
-  assign llr_req_ctx = p4_ctx;
-  assign llr_req_gen = p4_gen_next;
-  assign llr_req_buf = p4_rec[`ERF_FREC_BUF];
-  assign llr_req_neighbor = p4_llr_neighbor;
-
-  // decode commands
-  wire [DC_W-1:0] dc_head;
-  // queue room and counts are watched by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire dc_room;
-  wire [$clog2(CONTEXTS+1)-1:0] dc_count;
-  wire wr_room;
-  wire [$clog2(WR_DEPTH+1)-1:0] wr_count;
-  wire cq_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign dc_push = live && p4_decode;
-  assign dc_push_ctx = p4_ctx;
-
-  erf_fifo #(
-      .WIDTH(DC_W),
-      .DEPTH(CONTEXTS)
-  ) u_decode_queue (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(dc_push),
-      .s_ready(dc_room),
-      .s_data({
-        p4_ctx,
-        p4_gen_next,
-        p4_decode_buf,
-        p4_decode_nbuf,
-        p4_decode_llr_sel,
-        p4_decode_reads,
-        p4_decode_iter_limit,
-        p4_decode_first,
-        p4_decode_defect,
-        p4_decode_output,
-        p4_decode_member,
-        p4_decode_parity,
-        p4_decode_acc,
-        p4_decode_index,
-        p4_decode_src_acc
-      }),
-      .m_valid(dc_valid),
-      .m_ready(dc_ready),
-      .m_data(dc_head),
-      .count(dc_count)
+  erf_flow_engine_act #(
+      .CONTEXTS(CONTEXTS)
+  ) u_act (
+      .clk                (clk),
+      .rst                (rst),
+      .ev_valid           (ev_valid),
+      .ev_type            (ev_type),
+      .p2_valid           (p2_valid),
+      .p2_type            (p2_type),
+      .p3_valid           (p3_valid),
+      .p3_type            (p3_type),
+      .p3_ctx             (p3_ctx),
+      .p3_ghost           (p3_ghost),
+      .d_rec_write        (d_rec_write),
+      .d_rec_next         (d_rec_next),
+      .d_act_start        (d_act_start),
+      .d_act_end          (d_act_end),
+      .d_act_gen_inc      (d_act_gen_inc),
+      .d_act_write_pending(d_act_write_pending),
+      .d_act_cpl_done     (d_act_cpl_done),
+      .d_gen_next         (d_gen_next),
+      .d_job_start        (d_job_start),
+      .d_read_group       (d_read_group),
+      .d_group_kind       (d_group_kind),
+      .d_group_level      (d_group_level),
+      .d_group_series     (d_group_series),
+      .d_group_first      (d_group_first),
+      .d_group_count      (d_group_count),
+      .d_group_delta      (d_group_delta),
+      .d_group_fold       (d_group_fold),
+      .d_group_own_page   (d_group_own_page),
+      .d_group_offsets    (d_group_offsets),
+      .d_group_buf        (d_group_buf),
+      .d_group_wl         (d_group_wl),
+      .d_buf_setup        (d_buf_setup),
+      .d_setup_buf        (d_setup_buf),
+      .d_setup_clear      (d_setup_clear),
+      .d_setup_total      (d_setup_total),
+      .d_setup_neighbor   (d_setup_neighbor),
+      .d_setup_ones       (d_setup_ones),
+      .d_decode           (d_decode),
+      .d_decode_buf       (d_decode_buf),
+      .d_decode_nbuf      (d_decode_nbuf),
+      .d_decode_llr_sel   (d_decode_llr_sel),
+      .d_decode_reads     (d_decode_reads),
+      .d_decode_iter_limit(d_decode_iter_limit),
+      .d_decode_first     (d_decode_first),
+      .d_write            (d_write),
+      .d_write_gen        (d_write_gen),
+      .d_bias             (d_bias),
+      .d_alloc_request    (d_alloc_request),
+      .d_alloc_two        (d_alloc_two),
+      .d_alloc_keep       (d_alloc_keep),
+      .d_alloc_release    (d_alloc_release),
+      .d_fit_request      (d_fit_request),
+      .d_fit_req_offset   (d_fit_req_offset),
+      .d_fit_step         (d_fit_step),
+      .d_llr_request      (d_llr_request),
+      .d_llr_neighbor     (d_llr_neighbor),
+      .d_retry_write      (d_retry_write),
+      .d_retry_index      (d_retry_index),
+      .d_step_push        (d_step_push),
+      .d_step_target      (d_step_target),
+      .d_cpl_push         (d_cpl_push),
+      .d_cpl_record       (d_cpl_record),
+      .d_bad_job          (d_bad_job),
+      .d_group_chan       (d_group_chan),
+      .d_group_die        (d_group_die),
+      .d_group_chan1      (d_group_chan1),
+      .d_group_die1       (d_group_die1),
+      .d_group_offsets1   (d_group_offsets1),
+      .d_group_buf1       (d_group_buf1),
+      .d_raid_cmd         (d_raid_cmd),
+      .d_raid_kind        (d_raid_kind),
+      .d_raid_acc         (d_raid_acc),
+      .d_raid_index       (d_raid_index),
+      .d_raid_left        (d_raid_left),
+      .d_decode_member    (d_decode_member),
+      .d_decode_parity    (d_decode_parity),
+      .d_decode_acc       (d_decode_acc),
+      .d_decode_index     (d_decode_index),
+      .d_decode_src_acc   (d_decode_src_acc),
+      .d_decode_defect    (d_decode_defect),
+      .d_decode_output    (d_decode_output),
+      .d_dd_slot          (d_dd_slot),
+      .d_dd_cnt01         (d_dd_cnt01),
+      .d_dd_cnt10         (d_dd_cnt10),
+      .p4_valid           (p4_valid),
+      .p4_rec_write       (p4_rec_write),
+      .p4_ctx             (p4_ctx),
+      .p4_rec             (p4_rec),
+      .retry_wr_en        (retry_wr_en),
+      .retry_wr_addr      (retry_wr_addr),
+      .retry_wr_data      (retry_wr_data),
+      .act_valid          (act_valid),
+      .act_ctx            (act_ctx),
+      .act_start          (act_start),
+      .act_end            (act_end),
+      .act_gen_inc        (act_gen_inc),
+      .act_write_pending  (act_write_pending),
+      .act_cpl_done       (act_cpl_done),
+      .step_push          (step_push),
+      .step_ctx           (step_ctx),
+      .step_gen           (step_gen),
+      .step_prog          (step_prog),
+      .step_index         (step_index),
+      .alloc_req_valid    (alloc_req_valid),
+      .alloc_req_ctx      (alloc_req_ctx),
+      .alloc_req_gen      (alloc_req_gen),
+      .alloc_req_two      (alloc_req_two),
+      .alloc_req_keep     (alloc_req_keep),
+      .alloc_release_valid(alloc_release_valid),
+      .alloc_release_ctx  (alloc_release_ctx),
+      .cpl_room           (cpl_room),
+      .bad_job            (bad_job),
+      .job_start_valid    (job_start_valid),
+      .job_start_ctx      (job_start_ctx),
+      .job_start_budget   (job_start_budget),
+      .rg_valid           (rg_valid),
+      .rg_ctx             (rg_ctx),
+      .rg_gen             (rg_gen),
+      .rg_kind            (rg_kind),
+      .rg_level           (rg_level),
+      .rg_series          (rg_series),
+      .rg_first           (rg_first),
+      .rg_count           (rg_count),
+      .rg_delta           (rg_delta),
+      .rg_offsets         (rg_offsets),
+      .rg_buf             (rg_buf),
+      .rg_fold            (rg_fold),
+      .rg_own_page        (rg_own_page),
+      .rg_chan            (rg_chan),
+      .rg_die             (rg_die),
+      .rg_plane           (rg_plane),
+      .rg_ptype           (rg_ptype),
+      .rg_block           (rg_block),
+      .rg_wl              (rg_wl),
+      .rg_chan1           (rg_chan1),
+      .rg_die1            (rg_die1),
+      .rg_offsets1        (rg_offsets1),
+      .rg_buf1            (rg_buf1),
+      .rc_valid           (rc_valid),
+      .rc_kind            (rc_kind),
+      .rc_ctx             (rc_ctx),
+      .rc_gen             (rc_gen),
+      .rc_acc             (rc_acc),
+      .rc_index           (rc_index),
+      .rc_chan            (rc_chan),
+      .rc_die             (rc_die),
+      .rc_plane           (rc_plane),
+      .rc_ptype           (rc_ptype),
+      .rc_left            (rc_left),
+      .buf_setup_valid    (buf_setup_valid),
+      .buf_setup_buf      (buf_setup_buf),
+      .buf_setup_clear    (buf_setup_clear),
+      .buf_setup_total    (buf_setup_total),
+      .buf_setup_neighbor (buf_setup_neighbor),
+      .buf_setup_ones     (buf_setup_ones),
+      .dc_valid           (dc_valid),
+      .dc_ready           (dc_ready),
+      .dc_ctx             (dc_ctx),
+      .dc_gen             (dc_gen),
+      .dc_buf             (dc_buf),
+      .dc_nbuf            (dc_nbuf),
+      .dc_llr_sel         (dc_llr_sel),
+      .dc_reads           (dc_reads),
+      .dc_iter_limit      (dc_iter_limit),
+      .dc_first           (dc_first),
+      .dc_defect          (dc_defect),
+      .dc_output          (dc_output),
+      .dc_member          (dc_member),
+      .dc_parity          (dc_parity),
+      .dc_acc             (dc_acc),
+      .dc_index           (dc_index),
+      .dc_src_acc         (dc_src_acc),
+      .dc_push            (dc_push),
+      .dc_push_ctx        (dc_push_ctx),
+      .wr_valid           (wr_valid),
+      .wr_ready           (wr_ready),
+      .wr_ctx             (wr_ctx),
+      .wr_gen             (wr_gen),
+      .wr_slot            (wr_slot),
+      .wr_addr            (wr_addr),
+      .wr_push            (wr_push),
+      .wr_push_ctx        (wr_push_ctx),
+      .bias_req_valid     (bias_req_valid),
+      .bias_req_ctx       (bias_req_ctx),
+      .bias_req_gen       (bias_req_gen),
+      .bias_req_ptype     (bias_req_ptype),
+      .bias_req_offsets   (bias_req_offsets),
+      .bias_req_cnt01     (bias_req_cnt01),
+      .bias_req_cnt10     (bias_req_cnt10),
+      .fit_req_valid      (fit_req_valid),
+      .fit_req_ctx        (fit_req_ctx),
+      .fit_req_gen        (fit_req_gen),
+      .fit_req_offset     (fit_req_offset),
+      .fit_req_step       (fit_req_step),
+      .llr_req_valid      (llr_req_valid),
+      .llr_req_ctx        (llr_req_ctx),
+      .llr_req_gen        (llr_req_gen),
+      .llr_req_buf        (llr_req_buf),
+      .llr_req_neighbor   (llr_req_neighbor),
+      .cq_valid           (cq_valid),
+      .cq_ready           (cq_ready),
+      .cq_record          (cq_record),
+      .cq_accept_time     (cq_accept_time)
   );
-
-  assign {dc_ctx, dc_gen, dc_buf, dc_nbuf, dc_llr_sel, dc_reads, dc_iter_limit, dc_first, dc_defect, dc_output,
-          dc_member, dc_parity, dc_acc, dc_index, dc_src_acc} = dc_head;
-
-  // write requests, stale ones included so the writer can free their slots
-  wire [WR_W-1:0] wr_head;
-
-  assign wr_push = p4_valid && p4_write;
-  assign wr_push_ctx = p4_ctx;
-
-  erf_fifo #(
-      .WIDTH(WR_W),
-      .DEPTH(WR_DEPTH)
-  ) u_write_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(wr_push),
-      .s_ready(wr_room),
-      .s_data ({p4_ctx, p4_write_gen, p4_write_slot, p4_rec[`ERF_FREC_DRAM]}),
-      .m_valid(wr_valid),
-      .m_ready(wr_ready),
-      .m_data (wr_head),
-      .count  (wr_count)
-  );
-
-  assign {wr_ctx, wr_gen, wr_slot, wr_addr} = wr_head;
-
-  // completion records
-  wire [$clog2(CQ_DEPTH+1)-1:0] cq_count;
-  wire [CQ_W-1:0] cq_head;
-
-  erf_fifo #(
-      .WIDTH(CQ_W),
-      .DEPTH(CQ_DEPTH)
-  ) u_cpl_queue (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(live && p4_cpl_push),
-      .s_ready(cq_room),
-      .s_data ({p4_rec[`ERF_FREC_ACCEPT], p4_cpl_record}),
-      .m_valid(cq_valid),
-      .m_ready(cq_ready),
-      .m_data (cq_head),
-      .count  (cq_count)
-  );
-
-  assign cq_record = cq_head[255:0];
-  assign cq_accept_time = cq_head[CQ_W-1:256];
-
-  // A completion event is let in only while its record will find room, counting those still in the stages. The room
-  // is registered to keep this count off the event selection, so it keeps one entry spare for a completion event
-  // chosen in the cycle the count is taken.
-  wire [2:0] cpl_in_flight = {2'd0, ev_valid && (ev_type == `ERF_EV_CPL)} +
-      {2'd0, p2_valid && (p2_type == `ERF_EV_CPL)} + {2'd0, p3_valid && (p3_type == `ERF_EV_CPL)} +
-      {2'd0, p4_valid && p4_cpl_push};
-  reg cpl_room_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cpl_room_reg <= 1'b0;
-    end else begin
-      cpl_room_reg <= ({1'b0, cq_count} + {1'b0, cpl_in_flight}) < CQ_SPARE;
-    end
-  end
-
-  assign cpl_room = cpl_room_reg;
 
 endmodule
