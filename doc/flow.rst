@@ -30,9 +30,21 @@ The modules are:
    * - ``erf_flow_select``
      - event queues, context locks, choice of the next event
    * - ``erf_flow_engine``
-     - engine stages, context record RAM, decode, write and completion queues
+     - step engine, wiring its three stage modules together
+   * - ``erf_flow_engine_fetch``
+     - engine stages 1 and 2: context record RAM, table reads, step word check, read plan
    * - ``erf_flow_decide``
-     - the decision stage, one combinational block
+     - engine stage 3, the decision: picks the record and commands of one of its four pieces
+   * - ``erf_flow_decide_step``
+     - decision piece for reading steps: job and step starts, buffer grants, read results, sweep fits
+   * - ``erf_flow_decide_result``
+     - decision piece for decode, calibration and bias results
+   * - ``erf_flow_decide_rebuild``
+     - decision piece for rebuild steps: RAID unit answers, member reads and member decodes
+   * - ``erf_flow_decide_end``
+     - decision piece for the job end: budget cuts, write results, deadlines and aborts, the completion record
+   * - ``erf_flow_engine_act``
+     - engine stage 4: posting the commands, writing the record back, decode, write and completion queues
    * - ``erf_flow_step_plan``
      - read plan of a starting step: extension of the held buffer and the step's read count
    * - ``erf_flow_alloc``
@@ -191,6 +203,39 @@ in stage 1 always sees the previous write. Events of different contexts enter ev
 steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
 (also stage 2). Each event queue holds its head in a register beside its FIFO, so the lock is set from a registered
 context and the selection no longer runs through a FIFO read. The timing figures of the unit are in the timing document.
+
+The stages sit in modules of their own. ``erf_flow_engine_fetch`` holds stages 1 and 2 with the record RAM,
+``erf_flow_decide`` is stage 3, and ``erf_flow_engine_act`` is stage 4 with the three command queues. The decision stage
+is split by the kind of event. Its four pieces see every event and each works out a new record and a full set of
+commands, all in the same cycle, and ``erf_flow_decide`` passes on those of the piece that owns the event:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - piece
+   * - job, step start, fit result
+     - ``erf_flow_decide_step``
+   * - buffer grant
+     - ``erf_flow_decide_rebuild`` for a RAID step, otherwise ``erf_flow_decide_step``
+   * - read done
+     - ``erf_flow_decide_rebuild`` in a rebuild round, otherwise ``erf_flow_decide_step``
+   * - decode result
+     - ``erf_flow_decide_rebuild`` in a rebuild round, otherwise ``erf_flow_decide_result``, which also takes every
+       stale result
+   * - calibration result, bias result
+     - ``erf_flow_decide_result``
+   * - RAID unit answer
+     - ``erf_flow_decide_rebuild``
+   * - budget cut, write done, deadline or abort, completion
+     - ``erf_flow_decide_end``
+
+The pieces include one file, ``erf_flow_decide_common.vh``, for the command registers, their defaults and the exits
+they share: ending the job, giving buffers back, adding a trace entry, taking a step target, the dead-die escalation,
+asking for buffers, recording a grant and counting a decode. The commands travel from each piece as one vector whose
+field order ``erf_flow_decide_defs.vh`` gives once. Commands that no piece changes (the iteration limit, the
+accumulator, the fit step and the write generation) come straight from the record or the event in
+``erf_flow_decide``.
 
 A hard retry job passes through the engine as follows (the numbers are the events of one context):
 
@@ -401,3 +446,12 @@ step and its calibration (with the LLR mapper taking neighbor bits for every tab
 failed soft step, packet errors in soft steps and sweeps, fail status in a soft-7 and in a neighbor read, and 20 such
 jobs at once at ``CONTEXTS`` of 4, 8 and 32 and under backpressure. A rerun of a sweep of more than one threshold was
 not compared, because the model issues every sense of a step before it looks at the responses.
+
+The engine was later split into the stage modules and decision pieces described above. The new decision stage was
+proved equal to the earlier single-block version for every input by a combinational equivalence check run outside the
+repository, and all 114 runs of ``make test`` passed unchanged. Synthesis of the unit (``make synth-unit
+UNIT=erf_flow_seq``) gave the engine 29,173 cells and 259 ps of slack at ideal clocks, against 27,510 cells and 350 ps
+before the split. The slack was lost on the decision path from stage 3 to stage 4, which now starts at the event type,
+whose decode fans out to all four pieces and to the piece select. The layout estimate of the unit still meets the clock
+(by 14 ps, against 0 ps before). Units whose RTL did not change moved by up to 236 ps of ideal slack between the two
+runs (``u_alloc`` here, and ``u_raid`` by 160 ps in ``make synth``), so figures of this size carry that much spread.
