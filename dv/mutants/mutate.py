@@ -351,14 +351,14 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 and parts[0] == "rtl" else ""
 
 
-def rtl_files(units):
+def rtl_files(units, suffixes=(".v",)):
     files = []
     for unit in units:
         folder = os.path.join(ROOT, "rtl", unit)
         if not os.path.isdir(folder):
             sys.exit("mutants: no folder rtl/%s" % unit)
         for name in sorted(os.listdir(folder)):
-            if name.endswith(".v"):
+            if name.endswith(suffixes):
                 files.append("rtl/%s/%s" % (unit, name))
     return files
 
@@ -510,7 +510,8 @@ def relocate_row(row):
     if len(found) > 1:
         return "ambiguous", path, number, "%s holds the line %d times (lines %s)" % (
             path, len(found), ", ".join(str(i + 1) for i in found))
-    others = [(f, i) for f in rtl_files([row["unit"]]) if f != path for i in matches_in(row, f)]
+    # A split can move a line into an include file of the unit, so those are searched too.
+    others = [(f, i) for f in rtl_files([row["unit"]], (".v", ".vh")) if f != path for i in matches_in(row, f)]
     if len(others) == 1:
         moved_to, index = others[0]
         return "moved", moved_to, index + 1, "%s:%s -> %s:%d" % (path, row["line"], moved_to, index + 1)
