@@ -70,6 +70,7 @@ module erf_raid #(
   localparam COUNT_W = 6;
   localparam ACCS = 2;
   localparam WAIT_W = CTX_W + G + GROUP_W + SLOTS + `ERF_PLANE_W + `ERF_PTYPE_W;
+  localparam QUEUE_DEPTH = (CONTEXTS > 1) ? CONTEXTS - 1 : 1;
   localparam [`ERF_COL_W-1:0] LAST_COL = `ERF_BLOCK_COLS - 1;
 
   input wire clk;
@@ -162,12 +163,47 @@ module erf_raid #(
       .row_data   (row_data)
   );
 
-  // stage A: command, group lookup or next member
-  wire cmd_rebuild = rc_valid && (rc_kind == `ERF_RC_REBUILD);
-  wire cmd_walk = rc_valid && ((rc_kind == `ERF_RC_NEXT) || (rc_kind == `ERF_RC_REPEAT));
-  wire cmd_release = rc_valid && (rc_kind == `ERF_RC_RELEASE);
-  wire cmd_owner = owned_reg[rc_acc] && (owner_ctx_reg[rc_acc] == rc_ctx) && (owner_gen_reg[rc_acc] == rc_gen);
-  wire [SLOTS-1:0] remaining = survivors_reg[rc_acc] & ~handed_reg[rc_acc];
+  // stage A: command and group lookup
+  // The group is registered with the command, so the member-RAM address of stage B starts from flops.
+  reg b_valid;
+  reg [`ERF_RC_W-1:0] b_kind;
+  reg [CTX_W-1:0] b_ctx;
+  reg [G-1:0] b_gen;
+  reg b_acc;
+  reg [MEMBER_W-1:0] b_index;
+  reg [`ERF_CHAN_W-1:0] b_chan;
+  reg [`ERF_DIE_W-1:0] b_die;
+  reg [`ERF_PLANE_W-1:0] b_plane;
+  reg [`ERF_PTYPE_W-1:0] b_ptype;
+  reg [`ERF_BUDGET_W-1:0] b_left;
+  reg b_grouped;
+  reg [GROUP_W-1:0] b_group;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= rc_valid;
+    end
+    b_kind <= rc_kind;
+    b_ctx <= rc_ctx;
+    b_gen <= rc_gen;
+    b_acc <= rc_acc;
+    b_index <= rc_index;
+    b_chan <= rc_chan;
+    b_die <= rc_die;
+    b_plane <= rc_plane;
+    b_ptype <= rc_ptype;
+    b_left <= rc_left;
+    b_grouped <= die_grouped;
+    b_group <= die_group;
+  end
+
+  // stage B: member row read, ownership and next member
+  wire cmd_rebuild = b_valid && (b_kind == `ERF_RC_REBUILD);
+  wire cmd_walk = b_valid && ((b_kind == `ERF_RC_NEXT) || (b_kind == `ERF_RC_REPEAT));
+  wire cmd_owner = owned_reg[b_acc] && (owner_ctx_reg[b_acc] == b_ctx) && (owner_gen_reg[b_acc] == b_gen);
+  wire [SLOTS-1:0] remaining = survivors_reg[b_acc] & ~handed_reg[b_acc];
   reg [MEMBER_W-1:0] next_index;
   reg next_found;
 
@@ -183,49 +219,49 @@ module erf_raid #(
   end
 
   wire walk_live = cmd_walk && cmd_owner;
-  wire walk_new = walk_live && (rc_kind == `ERF_RC_NEXT);
-  wire [MEMBER_W-1:0] walk_index = (rc_kind == `ERF_RC_NEXT) ? next_index : rc_index;
+  wire walk_new = walk_live && (b_kind == `ERF_RC_NEXT);
+  wire [MEMBER_W-1:0] walk_index = (b_kind == `ERF_RC_NEXT) ? next_index : b_index;
 
   assign row_en = !rst && (cmd_rebuild || walk_live);
-  assign row_group = cmd_rebuild ? die_group : group_reg[rc_acc];
+  assign row_group = cmd_rebuild ? b_group : group_reg[b_acc];
 
-  reg b_valid;
-  reg b_member;
-  reg [CTX_W-1:0] b_ctx;
-  reg [G-1:0] b_gen;
-  reg b_acc;
-  reg b_none;
-  reg [MEMBER_W-1:0] b_index;
-  reg [`ERF_CHAN_W-1:0] b_chan;
-  reg [`ERF_DIE_W-1:0] b_die;
-  reg [`ERF_PLANE_W-1:0] b_plane;
-  reg [`ERF_PTYPE_W-1:0] b_ptype;
-  reg [`ERF_BUDGET_W-1:0] b_left;
-  reg b_grouped;
-  reg [GROUP_W-1:0] b_group;
+  reg c_valid;
+  reg c_member;
+  reg [CTX_W-1:0] c_ctx;
+  reg [G-1:0] c_gen;
+  reg c_acc;
+  reg c_none;
+  reg [MEMBER_W-1:0] c_index;
+  reg [`ERF_CHAN_W-1:0] c_chan;
+  reg [`ERF_DIE_W-1:0] c_die;
+  reg [`ERF_PLANE_W-1:0] c_plane;
+  reg [`ERF_PTYPE_W-1:0] c_ptype;
+  reg [`ERF_BUDGET_W-1:0] c_left;
+  reg c_grouped;
+  reg [GROUP_W-1:0] c_group;
 
   always @(posedge clk) begin
     if (rst) begin
-      b_valid <= 1'b0;
+      c_valid <= 1'b0;
     end else begin
-      b_valid <= cmd_rebuild || walk_live;
+      c_valid <= cmd_rebuild || walk_live;
     end
-    b_member <= cmd_walk;
-    b_ctx <= rc_ctx;
-    b_gen <= rc_gen;
-    b_acc <= rc_acc;
-    b_none <= (rc_kind == `ERF_RC_NEXT) && !next_found;
-    b_index <= walk_index;
-    b_chan <= rc_chan;
-    b_die <= rc_die;
-    b_plane <= cmd_rebuild ? rc_plane : plane_reg[rc_acc];
-    b_ptype <= cmd_rebuild ? rc_ptype : ptype_reg[rc_acc];
-    b_left <= rc_left;
-    b_grouped <= die_grouped;
-    b_group <= die_group;
+    c_member <= cmd_walk;
+    c_ctx <= b_ctx;
+    c_gen <= b_gen;
+    c_acc <= b_acc;
+    c_none <= (b_kind == `ERF_RC_NEXT) && !next_found;
+    c_index <= walk_index;
+    c_chan <= b_chan;
+    c_die <= b_die;
+    c_plane <= cmd_rebuild ? b_plane : plane_reg[b_acc];
+    c_ptype <= cmd_rebuild ? b_ptype : ptype_reg[b_acc];
+    c_left <= b_left;
+    c_grouped <= b_grouped;
+    c_group <= b_group;
   end
 
-  // stage B: the group's row, matched against the job's die or picked by index
+  // stage C: the group's row, matched against the job's die or picked by index, and the survivors counted
   reg  [  SLOTS-1:0] row_valid;
   reg  [  SLOTS-1:0] row_match;
 
@@ -246,59 +282,22 @@ module erf_raid #(
   always @* begin
     for (m = 0; m < SLOTS; m = m + 1) begin
       row_valid[m] = row_entry[m][7];
-      row_match[m] = row_valid[m] && (row_entry[m][3:0] == b_chan) && (row_entry[m][6:4] == b_die);
+      row_match[m] = row_valid[m] && (row_entry[m][3:0] == c_chan) && (row_entry[m][6:4] == c_die);
     end
   end
 
   // a walked member is valid by construction, so its valid bit is dropped here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ENTRY_W-1:0] picked_entry = row_entry[b_index];
+  wire [ENTRY_W-1:0] picked_entry = row_entry[c_index];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ENTRY_W-2:0] picked = {picked_entry[8], picked_entry[6:0]};
-
-  reg c_valid;
-  reg c_member;
-  reg [CTX_W-1:0] c_ctx;
-  reg [G-1:0] c_gen;
-  reg c_acc;
-  reg c_none;
-  reg [MEMBER_W-1:0] c_index;
-  reg [ENTRY_W-2:0] c_entry;
-  reg [`ERF_PLANE_W-1:0] c_plane;
-  reg [`ERF_PTYPE_W-1:0] c_ptype;
-  reg [`ERF_BUDGET_W-1:0] c_left;
-  reg c_in_group;
-  reg [GROUP_W-1:0] c_group;
-  reg [SLOTS-1:0] c_survivors;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      c_valid <= 1'b0;
-    end else begin
-      c_valid <= b_valid;
-    end
-    c_member <= b_member;
-    c_ctx <= b_ctx;
-    c_gen <= b_gen;
-    c_acc <= b_acc;
-    c_none <= b_none;
-    c_index <= b_index;
-    c_entry <= picked;
-    c_plane <= b_plane;
-    c_ptype <= b_ptype;
-    c_left <= b_left;
-    c_in_group <= b_grouped && (|row_match);
-    c_group <= b_group;
-    c_survivors <= row_valid & ~row_match;
-  end
-
-  // stage C: surviving members counted against the budget left
-  reg [COUNT_W-1:0] survivor_count;
+  wire [  SLOTS-1:0] survivors = row_valid & ~row_match;
+  reg  [COUNT_W-1:0] survivor_count;
 
   always @* begin
     survivor_count = {COUNT_W{1'b0}};
     for (m = 0; m < SLOTS; m = m + 1) begin
-      survivor_count = survivor_count + {{(COUNT_W - 1) {1'b0}}, c_survivors[m]};
+      survivor_count = survivor_count + {{(COUNT_W - 1) {1'b0}}, survivors[m]};
     end
   end
 
@@ -329,13 +328,13 @@ module erf_raid #(
     d_acc <= c_acc;
     d_none <= c_none;
     d_index <= c_index;
-    d_entry <= c_entry;
+    d_entry <= picked;
     d_plane <= c_plane;
     d_ptype <= c_ptype;
-    d_in_group <= c_in_group;
+    d_in_group <= c_grouped && (|row_match);
     d_fits <= (survivor_count <= c_left);
     d_group <= c_group;
-    d_survivors <= c_survivors;
+    d_survivors <= survivors;
   end
 
   // stage D: answer or wait for an accumulator
@@ -357,26 +356,53 @@ module erf_raid #(
   wire d_event = d_valid && !d_wait;
 
   // rebuilds waiting for an accumulator, in request order
-  wire wait_room;
-  wire wait_valid;
+  // The oldest one sits in a head register in front of the FIFO, so the grant starts from flops. A request goes to
+  // the head register directly while the FIFO is empty and the head is free or leaving, so it waits no longer than it
+  // would in the FIFO alone.
+  reg head_valid_reg;
+  reg [WAIT_W-1:0] head_reg;
   wire wait_pop;
-  wire [WAIT_W-1:0] wait_head;
-  wire [$clog2(CONTEXTS+1)-1:0] wait_count;
+  wire queue_valid;
+  wire queue_room;
+  wire [WAIT_W-1:0] queue_head;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  wire [WAIT_W-1:0] wait_entry = {d_ctx, d_gen, d_group, d_survivors, d_plane, d_ptype};
+  wire to_head = d_wait && !queue_valid && (!head_valid_reg || wait_pop);
+  wire refill = wait_pop && queue_valid;
+  wire wait_room = (!queue_valid && (!head_valid_reg || wait_pop)) || queue_room;
 
   erf_fifo #(
       .WIDTH(WAIT_W),
-      .DEPTH(CONTEXTS)
+      .DEPTH(QUEUE_DEPTH)
   ) u_wait (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(d_wait),
-      .s_ready(wait_room),
-      .s_data ({d_ctx, d_gen, d_group, d_survivors, d_plane, d_ptype}),
-      .m_valid(wait_valid),
-      .m_ready(wait_pop),
-      .m_data (wait_head),
-      .count  (wait_count)
+      .s_valid(d_wait && !to_head),
+      .s_ready(queue_room),
+      .s_data (wait_entry),
+      .m_valid(queue_valid),
+      .m_ready(refill),
+      .m_data (queue_head),
+      .count  (queue_count)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_valid_reg <= 1'b0;
+    end else if (to_head || refill) begin
+      head_valid_reg <= 1'b1;
+    end else if (wait_pop) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (refill) begin
+      head_reg <= queue_head;
+    end else if (to_head) begin
+      head_reg <= wait_entry;
+    end
+  end
 
   wire [CTX_W-1:0] head_ctx;
   wire [G-1:0] head_gen;
@@ -385,7 +411,7 @@ module erf_raid #(
   wire [`ERF_PLANE_W-1:0] head_plane;
   wire [`ERF_PTYPE_W-1:0] head_ptype;
 
-  assign {head_ctx, head_gen, head_group, head_survivors, head_plane, head_ptype} = wait_head;
+  assign {head_ctx, head_gen, head_group, head_survivors, head_plane, head_ptype} = head_reg;
 
   // A waiting rebuild whose context has moved on is dropped at the head. A grant waits for a cycle in which stage D
   // has no answer to send, because both leave through the one event register.
@@ -403,13 +429,16 @@ module erf_raid #(
   wire head_stale = (head_gen_now != head_gen);
   wire free_any = !(&owned_reg);
   wire free_acc = owned_reg[0];
-  wire grant = wait_valid && !head_stale && free_any && !d_event;
+  wire grant = head_valid_reg && !head_stale && free_any && !d_event;
   wire [ACCS-1:0] grant_acc = grant ? (free_acc ? 2'b10 : 2'b01) : 2'b00;
 
-  assign wait_pop = wait_valid && (head_stale || grant);
+  assign wait_pop = head_valid_reg && (head_stale || grant);
 
   // releases: on request, or once the owner's generation differs
-  reg  [  ACCS-1:0] release_now;
+  // A release is taken from the ports in the cycle it arrives rather than from the stage B register, so the freed
+  // accumulator can be granted in the next cycle.
+  wire cmd_release = rc_valid && (rc_kind == `ERF_RC_RELEASE);
+  reg [ACCS-1:0] release_now;
 
   wire [ACCS*G-1:0] owner_gen_now;
 
@@ -505,7 +534,7 @@ module erf_raid #(
         handed_reg[a] <= {SLOTS{1'b0}};
         counted_reg[a] <= {SLOTS{1'b0}};
       end else begin
-        if (walk_new && next_found && (rc_acc == a[0])) begin
+        if (walk_new && next_found && (b_acc == a[0])) begin
           handed_reg[a][next_index] <= 1'b1;
         end
         if (fold_last && (fold_acc == a[0])) begin
@@ -578,6 +607,6 @@ module erf_raid #(
   // The wait queue holds one entry per context and a context has at most one rebuild request outstanding, so its
   // room is watched by the bound checker only.
   wire unused_wait;
-  assign unused_wait = &{1'b0, wait_room, wait_count};
+  assign unused_wait = &{1'b0, wait_room, queue_count};
 
 endmodule
