@@ -103,7 +103,13 @@ The specification leaves a few points open, and the RTL settles them as follows:
 Timing
 ------
 
-The request path is four stages: group lookup and member-RAM address, row compare, survivor count, answer. The widest
-pieces are the 128-way group mux and the 32-way row compare, each in its own stage. The walk's priority encoder sits
-behind the flow's registered command. The fold's XOR stands between the accumulator's RAM output and its write data,
-one gate level deep.
+The request path is four stages: group lookup, member row read, row compare with survivor count, and answer. The
+command is registered together with the group it looked up, so the 128-way group mux and the member-RAM address are in
+different stages. The ownership check and the walk's priority encoder also work from that register. A release is the
+exception and is taken in the cycle it arrives, so a freed accumulator can be granted in the next cycle.
+
+The oldest waiting rebuild is kept in a head register in front of the wait FIFO, so the staleness check and the grant
+start from flops. A request that finds the FIFO empty and the head free or leaving is written to the head register
+directly, so it reaches the grant in the same cycle as it would through the FIFO.
+
+The fold's XOR stands between the accumulator's RAM output and its write data, one gate level deep.
