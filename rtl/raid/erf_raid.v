@@ -70,7 +70,6 @@ module erf_raid #(
   localparam COUNT_W = 6;
   localparam ACCS = 2;
   localparam WAIT_W = CTX_W + G + GROUP_W + SLOTS + `ERF_PLANE_W + `ERF_PTYPE_W;
-  localparam QUEUE_DEPTH = (CONTEXTS > 1) ? CONTEXTS - 1 : 1;
   localparam [`ERF_COL_W-1:0] LAST_COL = `ERF_BLOCK_COLS - 1;
 
   input wire clk;
@@ -356,53 +355,26 @@ module erf_raid #(
   wire d_event = d_valid && !d_wait;
 
   // rebuilds waiting for an accumulator, in request order
-  // The oldest one sits in a head register in front of the FIFO, so the grant starts from flops. A request goes to
-  // the head register directly while the FIFO is empty and the head is free or leaving, so it waits no longer than it
-  // would in the FIFO alone.
-  reg head_valid_reg;
-  reg [WAIT_W-1:0] head_reg;
+  wire wait_room;
+  wire wait_valid;
   wire wait_pop;
-  wire queue_valid;
-  wire queue_room;
-  wire [WAIT_W-1:0] queue_head;
-  wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-  wire [WAIT_W-1:0] wait_entry = {d_ctx, d_gen, d_group, d_survivors, d_plane, d_ptype};
-  wire to_head = d_wait && !queue_valid && (!head_valid_reg || wait_pop);
-  wire refill = wait_pop && queue_valid;
-  wire wait_room = (!queue_valid && (!head_valid_reg || wait_pop)) || queue_room;
+  wire [WAIT_W-1:0] wait_head;
+  wire [$clog2(CONTEXTS+1)-1:0] wait_count;
 
   erf_fifo #(
       .WIDTH(WAIT_W),
-      .DEPTH(QUEUE_DEPTH)
+      .DEPTH(CONTEXTS)
   ) u_wait (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(d_wait && !to_head),
-      .s_ready(queue_room),
-      .s_data (wait_entry),
-      .m_valid(queue_valid),
-      .m_ready(refill),
-      .m_data (queue_head),
-      .count  (queue_count)
+      .s_valid(d_wait),
+      .s_ready(wait_room),
+      .s_data ({d_ctx, d_gen, d_group, d_survivors, d_plane, d_ptype}),
+      .m_valid(wait_valid),
+      .m_ready(wait_pop),
+      .m_data (wait_head),
+      .count  (wait_count)
   );
-
-  always @(posedge clk) begin
-    if (rst) begin
-      head_valid_reg <= 1'b0;
-    end else if (to_head || refill) begin
-      head_valid_reg <= 1'b1;
-    end else if (wait_pop) begin
-      head_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (refill) begin
-      head_reg <= queue_head;
-    end else if (to_head) begin
-      head_reg <= wait_entry;
-    end
-  end
 
   wire [CTX_W-1:0] head_ctx;
   wire [G-1:0] head_gen;
@@ -411,7 +383,7 @@ module erf_raid #(
   wire [`ERF_PLANE_W-1:0] head_plane;
   wire [`ERF_PTYPE_W-1:0] head_ptype;
 
-  assign {head_ctx, head_gen, head_group, head_survivors, head_plane, head_ptype} = head_reg;
+  assign {head_ctx, head_gen, head_group, head_survivors, head_plane, head_ptype} = wait_head;
 
   // A waiting rebuild whose context has moved on is dropped at the head. A grant waits for a cycle in which stage D
   // has no answer to send, because both leave through the one event register.
@@ -429,10 +401,10 @@ module erf_raid #(
   wire head_stale = (head_gen_now != head_gen);
   wire free_any = !(&owned_reg);
   wire free_acc = owned_reg[0];
-  wire grant = head_valid_reg && !head_stale && free_any && !d_event;
+  wire grant = wait_valid && !head_stale && free_any && !d_event;
   wire [ACCS-1:0] grant_acc = grant ? (free_acc ? 2'b10 : 2'b01) : 2'b00;
 
-  assign wait_pop = head_valid_reg && (head_stale || grant);
+  assign wait_pop = wait_valid && (head_stale || grant);
 
   // releases: on request, or once the owner's generation differs
   // A release is taken from the ports in the cycle it arrives rather than from the stage B register, so the freed
@@ -522,9 +494,11 @@ module erf_raid #(
     end
   end
 
+  // A free accumulator loads the wait head in every cycle, so a grant only has to set its owned bit. These registers
+  // are read only while the accumulator is owned.
   always @(posedge clk) begin
     for (a = 0; a < ACCS; a = a + 1) begin
-      if (grant_acc[a]) begin
+      if (!owned_reg[a]) begin
         owner_ctx_reg[a] <= head_ctx;
         owner_gen_reg[a] <= head_gen;
         group_reg[a] <= head_group;
@@ -607,6 +581,6 @@ module erf_raid #(
   // The wait queue holds one entry per context and a context has at most one rebuild request outstanding, so its
   // room is watched by the bound checker only.
   wire unused_wait;
-  assign unused_wait = &{1'b0, wait_room, queue_count};
+  assign unused_wait = &{1'b0, wait_room, wait_count};
 
 endmodule
