@@ -108,8 +108,7 @@ command is registered together with the group it looked up, so the 128-way group
 different stages. The ownership check and the walk's priority encoder also work from that register. A release is the
 exception and is taken in the cycle it arrives, so a freed accumulator can be granted in the next cycle.
 
-The oldest waiting rebuild is kept in a head register in front of the wait FIFO, so the staleness check and the grant
-start from flops. A request that finds the FIFO empty and the head free or leaving is written to the head register
-directly, so it reaches the grant in the same cycle as it would through the FIFO.
+A free accumulator loads the head of the wait queue into its owner, group and bitmap registers in every cycle, so a
+grant only has to set the owned bit. Nothing reads those registers while the accumulator is free.
 
 The fold's XOR stands between the accumulator's RAM output and its write data, one gate level deep.

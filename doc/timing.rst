@@ -213,15 +213,15 @@ the unit.
        register, and its pop reaches the count through one short step.
    * - ``u_raid`` RAID command through the die lookup to the member row read
      - -47
-     - 90
+     - 230
      - The command is registered together with the group it looked up, so the member RAMs are addressed from flops.
        The row compare and the survivor count now share a stage, so every answer leaves as many cycles after its
        command as before. A release is still taken in the cycle it arrives.
    * - ``u_raid`` wait queue pointer through the staleness check to the accumulator grant
      - -19
-     - 90
-     - This path came up once the row read was fixed. The oldest waiting rebuild is kept in a head register in front
-       of the FIFO, and a request that finds the FIFO empty goes to that register directly.
+     - 230
+     - This path came up once the row read was fixed. A free accumulator loads the wait queue's head in every cycle,
+       so the grant sets only the owned bits and no longer reaches about 150 register enables.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -235,8 +235,9 @@ synth-unit``), where its inputs arrive at 30 percent of the clock, because the f
 endpoints of each unit.
 
 The RAID figures come from the synthesis of ``erf_raid`` alone at full size (``make synth-unit UNIT=erf_raid
-PARAMS="CIRC=256 CONTEXTS=32 STRIPE_MAX=31"``), where its inputs arrive at 30 percent of the clock. The completion
-records of every RAID test, latencies included, came out the same before and after both changes.
+PARAMS="CIRC=256 CONTEXTS=32 STRIPE_MAX=31"``), where its inputs arrive at 30 percent of the clock. The grant path
+showed -19 ps in one run and 11 ps in another, between which the RTL differed only in how a release is taken. The
+completion records of every RAID test, latencies included, came out the same before and after both changes.
 
 The copied registers carry a ``keep`` attribute. Without it synthesis merges the equal copies back into one register,
 and the decoder's address path fails again.
