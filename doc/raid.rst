@@ -76,8 +76,8 @@ rebuilt decode is running, and per slot the member index, channel, die, parity m
 state (empty, pending, reading, read in, decoding, done, failed). The phases are *waiting for the RAID unit*, *walking*
 (a member answer is due) and *round* (reads and decodes out).
 
-A member read that ends short, long or in fail status, and a member decode that does not converge or has a bad CRC,
-fail the member. A member that fails a second time ends the job as uncorrectable, *RAID member*. Every slot fill checks
+A member read that ends short, long or in fail status or is classified as erased or all-zero, and a member decode that
+does not converge or has a bad CRC, fail the member. A member that fails a second time ends the job as uncorrectable, *RAID member*. Every slot fill checks
 that the read fits in the budget, counting the read of the other slot of the round, and ends the job the same way
 otherwise. The step writes one trace entry: the result of the rebuilt decode, *budget* for a budget refusal, or result
 12 otherwise.
@@ -93,9 +93,6 @@ The specification leaves a few points open, and the RTL settles them as follows:
 
 * With ``TABLE_VALID`` bit 6 clear, the step ends the job as uncorrectable, *RAID member*, before the die is looked up,
   and writes trace result 12. A die outside its group ends the job as a bad job without a trace entry.
-* Member reads are never classified as erased or all-zero, so an erased or all-zero member fails only through its
-  decode. An erased parity member would pass its syndrome check.
-* Member decodes use no defect slot. The rebuilt decode uses the job's.
 * Member decodes update the iteration and correction fields and the decode count of the record, and the first decode of
   the job, member or not, sets the first syndrome weight. No member or rebuilt decode escalates on the weight.
 * A failed rebuilt decode takes the failure target without a bias request.
