@@ -162,8 +162,9 @@ module erf_raid #(
       .row_data   (row_data)
   );
 
-  // stage A: command and group lookup
-  // The group is registered with the command, so the member-RAM address of stage B starts from flops.
+  // stage A: command, group lookup and owner check
+  // The group and the owner check are registered with the command, so the member-RAM address and enable of stage B
+  // start from flops.
   reg b_valid;
   reg [`ERF_RC_W-1:0] b_kind;
   reg [CTX_W-1:0] b_ctx;
@@ -177,6 +178,7 @@ module erf_raid #(
   reg [`ERF_BUDGET_W-1:0] b_left;
   reg b_grouped;
   reg [GROUP_W-1:0] b_group;
+  reg b_owner;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -196,12 +198,12 @@ module erf_raid #(
     b_left <= rc_left;
     b_grouped <= die_grouped;
     b_group <= die_group;
+    b_owner <= owned_reg[rc_acc] && (owner_ctx_reg[rc_acc] == rc_ctx) && (owner_gen_reg[rc_acc] == rc_gen);
   end
 
-  // stage B: member row read, ownership and next member
+  // stage B: member row read and next member
   wire cmd_rebuild = b_valid && (b_kind == `ERF_RC_REBUILD);
   wire cmd_walk = b_valid && ((b_kind == `ERF_RC_NEXT) || (b_kind == `ERF_RC_REPEAT));
-  wire cmd_owner = owned_reg[b_acc] && (owner_ctx_reg[b_acc] == b_ctx) && (owner_gen_reg[b_acc] == b_gen);
   wire [SLOTS-1:0] remaining = survivors_reg[b_acc] & ~handed_reg[b_acc];
   reg [MEMBER_W-1:0] next_index;
   reg next_found;
@@ -217,7 +219,7 @@ module erf_raid #(
     end
   end
 
-  wire walk_live = cmd_walk && cmd_owner;
+  wire walk_live = cmd_walk && b_owner;
   wire walk_new = walk_live && (b_kind == `ERF_RC_NEXT);
   wire [MEMBER_W-1:0] walk_index = (b_kind == `ERF_RC_NEXT) ? next_index : b_index;
 
