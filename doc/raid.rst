@@ -101,9 +101,9 @@ Timing
 ------
 
 The request path is four stages: group lookup, member row read, row compare with survivor count, and answer. The
-command is registered together with the group it looked up, so the 128-way group mux and the member-RAM address are in
-different stages. The ownership check and the walk's priority encoder also work from that register. A release is the
-exception and is taken in the cycle it arrives, so a freed accumulator can be granted in the next cycle.
+command is registered together with the group it looked up and the result of its owner check, so the 128-way group mux
+and the member-RAM address and enable are in different stages. The walk's priority encoder works from that register. A
+release is taken in the cycle it arrives, so a freed accumulator can be granted in the next cycle.
 
 A free accumulator loads the head of the wait queue into its owner, group and bitmap registers in every cycle, so a
 grant only has to set the owned bit. Nothing reads those registers while the accumulator is free.

@@ -213,13 +213,13 @@ the unit.
        register, and its pop reaches the count through one short step.
    * - ``u_raid`` RAID command through the die lookup to the member row read
      - -47
-     - 230
-     - The command is registered together with the group it looked up, so the member RAMs are addressed from flops.
-       The row compare and the survivor count now share a stage, so every answer leaves as many cycles after its
-       command as before. A release is still taken in the cycle it arrives.
+     - 216
+     - The command is registered together with the group it looked up and its owner check, so the member RAMs are
+       addressed and enabled from flops. The row compare and the survivor count now share a stage, so every answer
+       leaves as many cycles after its command as before. A release is still taken in the cycle it arrives.
    * - ``u_raid`` wait queue pointer through the staleness check to the accumulator grant
      - -19
-     - 230
+     - 216
      - This path came up once the row read was fixed. A free accumulator loads the wait queue's head in every cycle,
        so the grant sets only the owned bits and no longer reaches about 150 register enables.
 
