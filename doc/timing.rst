@@ -236,7 +236,8 @@ endpoints of each unit.
 
 The RAID figures come from the synthesis of ``erf_raid`` alone at full size (``make synth-unit UNIT=erf_raid
 PARAMS="CIRC=256 CONTEXTS=32 STRIPE_MAX=31"``), where its inputs arrive at 30 percent of the clock. The grant path
-showed -19 ps in one run and 11 ps in another, between which the RTL differed only in how a release is taken. The
+showed -19 ps in one run and 11 ps in another, between which the RTL differed only in how a release is taken. In the
+full run made after these changes (``make synth``), the worst endpoint of ``u_raid`` had 345 ps to spare. The
 completion records of every RAID test, latencies included, came out the same before and after both changes.
 
 The copied registers carry a ``keep`` attribute. Without it synthesis merges the equal copies back into one register,
