@@ -75,16 +75,17 @@ module erf_flow_watch (
   end
 
   // commit answer, one cycle after the request
-  wire [G-1:0] gen_of[0:CONTEXTS-1];
+  wire [G-1:0] current_gen;
 
-  generate
-    genvar k;
-    for (k = 0; k < CONTEXTS; k = k + 1) begin : g_gen
-      assign gen_of[k] = ctx_gen[k*G+:G];
-    end
-  endgenerate
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(G)
+  ) u_commit_gen (
+      .index (commit_ctx_reg),
+      .fields(ctx_gen),
+      .field (current_gen)
+  );
 
-  wire [G-1:0] current_gen = gen_of[commit_ctx_reg];
   wire commit_allowed = ctx_live[commit_ctx_reg] && write_pending[commit_ctx_reg] && !kill_reg[commit_ctx_reg] &&
       !deadline_hit[commit_ctx_reg] && !abort_hit[commit_ctx_reg] && (commit_gen_reg == current_gen);
 
