@@ -16,7 +16,9 @@ module erf_flow_intake (
     accept_valid,
     accept_ctx,
     accept_tag,
-    accept_deadline,
+    deadline_valid,
+    deadline_ctx,
+    deadline_cycle,
     job_valid,
     job_ready,
     job_ctx,
@@ -55,7 +57,9 @@ module erf_flow_intake (
   output wire accept_valid;
   output wire [CTX_W-1:0] accept_ctx;
   output wire [`ERF_JOB_TAG_W-1:0] accept_tag;
-  output wire [31:0] accept_deadline;
+  output wire deadline_valid;
+  output wire [CTX_W-1:0] deadline_ctx;
+  output wire [31:0] deadline_cycle;
   output wire job_valid;
   input wire job_ready;
   output wire [CTX_W-1:0] job_ctx;
@@ -70,6 +74,9 @@ module erf_flow_intake (
   reg [CTX_W-1:0] free_ctx_reg;
   reg [31:0] deadline_field_reg;
   (* keep *) reg [31:0] cycle_ahead_reg;
+  reg deadline_valid_reg;
+  reg [CTX_W-1:0] deadline_ctx_reg;
+  reg [31:0] deadline_cycle_reg;
 
   reg [63:0] word0;
   reg [63:0] word1;
@@ -82,10 +89,6 @@ module erf_flow_intake (
   reg [CTX_W-1:0] free_ctx_next;
   reg free_any_next;
   integer i;
-
-  wire [16:0] deadline_low;
-  wire [15:0] deadline_high;
-  wire [15:0] deadline_high_carry;
 
   wire hold_ready;
   wire [HOLD_W-1:0] hold_data;
@@ -175,15 +178,25 @@ module erf_flow_intake (
   end
 
   assign accept_valid = job_fire;
-  assign accept_ctx = free_ctx_reg;
-  assign accept_tag = word0[`ERF_JOB_TAG];
+  assign accept_ctx   = free_ctx_reg;
+  assign accept_tag   = word0[`ERF_JOB_TAG];
 
-  // The sum feeds 32 context registers, so it is split into halves and the upper half is chosen by the lower
-  // carry, which keeps a slow ripple adder off this path.
-  assign deadline_low = {1'b0, cycle_ahead_reg[15:0]} + {1'b0, deadline_field_reg[15:0]};
-  assign deadline_high = cycle_ahead_reg[31:16] + deadline_field_reg[31:16];
-  assign deadline_high_carry = cycle_ahead_reg[31:16] + deadline_field_reg[31:16] + 16'd1;
-  assign accept_deadline = {deadline_low[16] ? deadline_high_carry : deadline_high, deadline_low[15:0]};
+  // absolute deadline
+  // The sum is registered before it fans out to the contexts, so the deadline lands one cycle after acceptance. The
+  // watch covers that cycle with its own compare of this register.
+  always @(posedge clk) begin
+    if (rst) begin
+      deadline_valid_reg <= 1'b0;
+    end else begin
+      deadline_valid_reg <= job_fire;
+    end
+    deadline_ctx_reg   <= free_ctx_reg;
+    deadline_cycle_reg <= cycle_ahead_reg + deadline_field_reg;
+  end
+
+  assign deadline_valid = deadline_valid_reg;
+  assign deadline_ctx   = deadline_ctx_reg;
+  assign deadline_cycle = deadline_cycle_reg;
 
   // beat counter and discard
   always @(posedge clk) begin

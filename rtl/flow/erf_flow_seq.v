@@ -365,7 +365,9 @@ module erf_flow_seq (
   wire accept_valid;
   wire [CTX_W-1:0] accept_ctx;
   wire [`ERF_JOB_TAG_W-1:0] accept_tag;
-  wire [31:0] accept_deadline;
+  wire deadline_valid;
+  wire [CTX_W-1:0] deadline_ctx;
+  wire [31:0] deadline_cycle;
   wire job_valid;
   wire job_ready;
   wire [CTX_W-1:0] job_ctx;
@@ -376,25 +378,27 @@ module erf_flow_seq (
       .CIRC    (CIRC),
       .CONTEXTS(CONTEXTS)
   ) u_intake (
-      .clk            (clk),
-      .rst            (rst),
-      .s_job_tvalid   (s_job_tvalid),
-      .s_job_tready   (s_job_tready),
-      .s_job_tlast    (s_job_tlast),
-      .s_job_tdata    (s_job_tdata),
-      .ctrl_enable    (ctrl_enable),
-      .table_valid    (table_valid),
-      .cycle_count    (cycle_reg),
-      .ctx_alloc      (ctx_alloc),
-      .accept_valid   (accept_valid),
-      .accept_ctx     (accept_ctx),
-      .accept_tag     (accept_tag),
-      .accept_deadline(accept_deadline),
-      .job_valid      (job_valid),
-      .job_ready      (job_ready),
-      .job_ctx        (job_ctx),
-      .job_data       (job_data),
-      .intake_idle    (intake_idle)
+      .clk           (clk),
+      .rst           (rst),
+      .s_job_tvalid  (s_job_tvalid),
+      .s_job_tready  (s_job_tready),
+      .s_job_tlast   (s_job_tlast),
+      .s_job_tdata   (s_job_tdata),
+      .ctrl_enable   (ctrl_enable),
+      .table_valid   (table_valid),
+      .cycle_count   (cycle_reg),
+      .ctx_alloc     (ctx_alloc),
+      .accept_valid  (accept_valid),
+      .accept_ctx    (accept_ctx),
+      .accept_tag    (accept_tag),
+      .deadline_valid(deadline_valid),
+      .deadline_ctx  (deadline_ctx),
+      .deadline_cycle(deadline_cycle),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job_ctx       (job_ctx),
+      .job_data      (job_data),
+      .intake_idle   (intake_idle)
   );
 
   // context flags and generations
@@ -458,26 +462,28 @@ module erf_flow_seq (
   erf_flow_watch #(
       .CONTEXTS(CONTEXTS)
   ) u_watch (
-      .clk            (clk),
-      .rst            (rst),
-      .cycle_count    (cycle_reg),
-      .abort_valid    (abort_valid),
-      .abort_tag      (abort_tag),
-      .accept_valid   (accept_valid),
-      .accept_ctx     (accept_ctx),
-      .accept_tag     (accept_tag),
-      .accept_deadline(accept_deadline),
-      .ctx_live       (ctx_live),
-      .write_pending  (write_pending),
-      .ctx_gen        (ctx_gen),
-      .commit_req     (commit_req),
-      .commit_ctx     (commit_ctx),
-      .commit_gen     (commit_gen),
-      .commit_ack     (commit_ack),
-      .commit_ok      (commit_ok),
-      .kill_pending   (kill_pending),
-      .kill_abort     (kill_abort),
-      .committed      (committed)
+      .clk           (clk),
+      .rst           (rst),
+      .cycle_count   (cycle_reg),
+      .abort_valid   (abort_valid),
+      .abort_tag     (abort_tag),
+      .accept_valid  (accept_valid),
+      .accept_ctx    (accept_ctx),
+      .accept_tag    (accept_tag),
+      .deadline_valid(deadline_valid),
+      .deadline_ctx  (deadline_ctx),
+      .deadline_cycle(deadline_cycle),
+      .ctx_live      (ctx_live),
+      .write_pending (write_pending),
+      .ctx_gen       (ctx_gen),
+      .commit_req    (commit_req),
+      .commit_ctx    (commit_ctx),
+      .commit_gen    (commit_gen),
+      .commit_ack    (commit_ack),
+      .commit_ok     (commit_ok),
+      .kill_pending  (kill_pending),
+      .kill_abort    (kill_abort),
+      .committed     (committed)
   );
 
   // soft buffers

@@ -11,7 +11,9 @@ module erf_flow_watch (
     accept_valid,
     accept_ctx,
     accept_tag,
-    accept_deadline,
+    deadline_valid,
+    deadline_ctx,
+    deadline_cycle,
     ctx_live,
     write_pending,
     ctx_gen,
@@ -40,7 +42,9 @@ module erf_flow_watch (
   input wire accept_valid;
   input wire [CTX_W-1:0] accept_ctx;
   input wire [`ERF_JOB_TAG_W-1:0] accept_tag;
-  input wire [31:0] accept_deadline;
+  input wire deadline_valid;
+  input wire [CTX_W-1:0] deadline_ctx;
+  input wire [31:0] deadline_cycle;
   input wire [CONTEXTS-1:0] ctx_live;
   input wire [CONTEXTS-1:0] write_pending;
   input wire [CONTEXTS*G-1:0] ctx_gen;
@@ -61,15 +65,22 @@ module erf_flow_watch (
   reg commit_req_reg;
   reg [CTX_W-1:0] commit_ctx_reg;
   reg [G-1:0] commit_gen_reg;
+  reg [CONTEXTS-1:0] deadline_new;
   reg [CONTEXTS-1:0] deadline_hit;
   reg [CONTEXTS-1:0] abort_hit;
   reg [CONTEXTS-1:0] commit_grant;
   integer c;
 
   // parallel compare
+  // A deadline arrives one cycle after its job's acceptance, while the context register still holds the previous
+  // job's value. In that cycle the context takes the hit from the arriving deadline instead, which keeps a one-cycle
+  // deadline exact.
+  wire deadline_now = (deadline_cycle == cycle_count);
+
   always @* begin
     for (c = 0; c < CONTEXTS; c = c + 1) begin
-      deadline_hit[c] = ctx_live[c] && (deadline_reg[c] == cycle_count);
+      deadline_new[c] = deadline_valid && (deadline_ctx == c[CTX_W-1:0]);
+      deadline_hit[c] = ctx_live[c] && (deadline_new[c] ? deadline_now : (deadline_reg[c] == cycle_count));
       abort_hit[c] = ctx_live[c] && abort_valid && (tag_reg[c] == abort_tag);
     end
   end
@@ -110,8 +121,10 @@ module erf_flow_watch (
   // job tags and deadlines
   always @(posedge clk) begin
     if (accept_valid) begin
-      deadline_reg[accept_ctx] <= accept_deadline;
       tag_reg[accept_ctx] <= accept_tag;
+    end
+    if (deadline_valid) begin
+      deadline_reg[deadline_ctx] <= deadline_cycle;
     end
   end
 
