@@ -8,7 +8,14 @@ module erf_flow_seq_checker #(
 ) (
     input logic clk,
     input logic rst,
+    input logic s_job_tvalid,
     input logic s_job_tready,
+    input logic s_job_tlast,
+    input logic [31:0] s_job_deadline,
+    input logic [31:0] cycle_count,
+    input logic [CONTEXTS-1:0] ctx_live,
+    input logic [CONTEXTS-1:0] kill_abort,
+    input logic [CONTEXTS-1:0] ctx_committed,
     input logic accept_valid,
     input logic [CTX_W-1:0] accept_ctx,
     input logic act_valid,
@@ -46,6 +53,9 @@ module erf_flow_seq_checker #(
   localparam int BOUND = 256 + 24 * CONTEXTS;
 
   logic [CONTEXTS-1:0] owed;
+  logic [1:0] job_beat;
+  logic [31:0] job_deadline;
+  logic [31:0] expiry[CONTEXTS];
   logic [CONTEXTS-1:0] started;
   logic [CONTEXTS-1:0] committed;
   logic [5:0] budget[CONTEXTS];
@@ -118,6 +128,35 @@ module erf_flow_seq_checker #(
     end
   endgenerate
 
+  // Deadline cycle, from the job beats alone. A job cut short by TLAST never times out, so its expiry is its own
+  // acceptance cycle, which no live context can meet.
+  always @(posedge clk) begin
+    if (rst) begin
+      job_beat <= 2'd0;
+    end else if (s_job_tvalid && s_job_tready) begin
+      job_beat <= s_job_tlast ? 2'd0 : ((job_beat == 2'd3) ? 2'd3 : job_beat + 2'd1);
+      if (job_beat == 2'd1) begin
+        job_deadline <= s_job_tlast ? 32'd0 : s_job_deadline;
+      end
+    end
+    if (!rst && accept_valid) begin
+      expiry[accept_ctx] <= cycle_count + ((job_beat == 2'd2 && s_job_tlast) ? job_deadline : 32'd0);
+    end
+  end
+
+  generate
+    for (genvar c = 0; c < CONTEXTS; c++) begin : g_expiry
+      assert property (@(posedge clk) disable iff (rst)
+                       ctx_live[c] && !kill_pending[c] && !ctx_committed[c] && cycle_count == expiry[c]
+                       |=> kill_pending[c])
+      else $error("erf_flow_seq: deadline of context %0d passed without a kill", c);
+
+      assert property (@(posedge clk) disable iff (rst)
+                       $rose(kill_pending[c]) && !kill_abort[c] |-> $past(cycle_count) == expiry[c])
+      else $error("erf_flow_seq: context %0d timed out away from its deadline", c);
+    end
+  endgenerate
+
   // generations
   assert property (@(posedge clk) disable iff (rst) act_valid && act_end |-> act_gen_inc)
   else $error("erf_flow_seq: job ended without a generation step");
@@ -169,7 +208,14 @@ bind erf_flow_seq erf_flow_seq_checker #(
 ) u_erf_flow_seq_checker (
     .clk             (clk),
     .rst             (rst),
+    .s_job_tvalid    (s_job_tvalid),
     .s_job_tready    (s_job_tready),
+    .s_job_tlast     (s_job_tlast),
+    .s_job_deadline  (s_job_tdata[`ERF_JOB_DEADLINE]),
+    .cycle_count     (cycle_reg),
+    .ctx_live        (ctx_live),
+    .kill_abort      (kill_abort),
+    .ctx_committed   (committed),
     .accept_valid    (accept_valid),
     .accept_ctx      (accept_ctx),
     .act_valid       (act_valid),
