@@ -310,11 +310,16 @@ once and lets its reads start, like every other step's, from the grant.
 Deadlines, aborts and the commit point
 --------------------------------------
 
-At acceptance the intake adds the job's deadline to the cycle counter and stores the sum with the job tag. Every cycle,
+At acceptance the watch stores the job tag, and the intake adds the job's deadline to the cycle counter. Every cycle,
 all live contexts compare their deadline with the counter and their tag with an incoming abort. The first hit sets the
 context's kill bit, and a deadline and an abort in the same cycle count as an abort. The kill arbiter hands killed
 contexts to the engine, which ends the job as timeout or aborted and adds the trace entry *step abandoned* when a step
 was waiting for its buffer, reading or decoding.
+
+The sum is registered in the intake and reaches the context's deadline register one cycle after acceptance, so the add
+and the fan-out to all deadline registers fall in different cycles. In that cycle the register still holds the
+previous job's deadline, and the context takes its hit from a compare of the registered sum instead. A deadline of 1
+therefore still hits in the cycle after acceptance, as the specification requires.
 
 The writer asks ``commit_req`` before it raises ``m_axi_awvalid``. One cycle later the flow answers ``commit_ack`` with
 ``commit_ok`` high only when the generation is current, the job has a write pending, and no kill is recorded or hits in

@@ -200,6 +200,13 @@ the unit.
      - 271
      - The grant queue pointer now drives only the head register. The event selection reads the grant from that
        register, and its pop reaches the count through one short step.
+   * - ``u_flow`` job deadline field to a context deadline in ``erf_flow_watch``
+     -
+     -
+     - The intake registers the whole sum, and the context's deadline register loads it one cycle after acceptance.
+       For that one cycle the context compares the registered sum with the counter in place of its own register,
+       so the timeout cycle is unchanged. The earlier split of the sum into halves is gone, because synthesis had
+       merged the halves back into one ripple chain.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -228,15 +235,9 @@ them to their owners. The best slack is the best seen over the runs made for the
      - slack (ps)
      - best slack (ps)
      - file
-   * - job deadline field to a context deadline (``u_flow``)
-     - -125
-     - 252
-     - ``rtl/flow/erf_flow_intake.v``
    * - free tag register of the read issuer (``u_issue``)
      - -88
      - -88
      - ``rtl/io/erf_read_issue.v``
 
-The deadline sum is still split into two halves in the RTL, but in the latest full run synthesis built it as one
-ripple chain again, and the layout estimate of that run was met with 16 ps to spare. The free tag path first showed up
-in that run.
+The free tag path first showed up in the latest full run, whose layout estimate was met with 16 ps to spare.
