@@ -239,5 +239,19 @@ them to their owners. The best slack is the best seen over the runs made for the
      - -88
      - -88
      - ``rtl/io/erf_read_issue.v``
+   * - event queue head through the source arbiter to a queue FIFO write (``u_flow``)
+     - -63
+     - -63
+     - ``rtl/flow/erf_flow_select.v``
+   * - engine stage 4 to the count of the allocator's request order (``u_flow``)
+     - -185
+     - 51
+     - ``rtl/flow/erf_flow_alloc.v``
 
 The free tag path first showed up in the latest full run, whose layout estimate was met with 16 ps to spare.
+
+The two flow rows come from the full run made after the deadline fix. Before it they were hidden behind the three
+deadline endpoints, which are all the full run reports per unit, and the event selection path stood at -92 ps. That
+path runs from a queue head through the generation and lock checks and the source arbiter into the bypass that
+decides whether an arriving event is written to its FIFO. Closing it means taking the pop off the FIFO write
+without adding a cycle to any event.
