@@ -85,7 +85,9 @@ module erf_flow_intake (
   reg [`ERF_REASON_W-1:0] reason;
   reg bad;
   reg [`ERF_FJOB_W-1:0] job_word;
-  reg [CONTEXTS-1:0] alloc_next;
+  reg [CONTEXTS-1:0] alloc_accepted;
+  reg [CTX_W-1:0] free_ctx_held;
+  reg [CTX_W-1:0] free_ctx_accepted;
   reg [CTX_W-1:0] free_ctx_next;
   reg free_any_next;
   integer i;
@@ -226,19 +228,23 @@ module erf_flow_intake (
 
   // free context for the next job
   // The pick is taken from the allocation state after this cycle's acceptance, so two jobs accepted in
-  // consecutive cycles never get the same context.
+  // consecutive cycles never get the same context. Both picks are made ahead and the acceptance only chooses
+  // between them, which keeps the job stream's handshake off the priority encoder.
   always @* begin
-    alloc_next = ctx_alloc;
-    if (job_fire) begin
-      alloc_next[free_ctx_reg] = 1'b1;
-    end
-    free_any_next = !(&alloc_next);
-    free_ctx_next = {CTX_W{1'b0}};
+    alloc_accepted = ctx_alloc;
+    alloc_accepted[free_ctx_reg] = 1'b1;
+    free_ctx_held = {CTX_W{1'b0}};
+    free_ctx_accepted = {CTX_W{1'b0}};
     for (i = CONTEXTS - 1; i >= 0; i = i - 1) begin
-      if (!alloc_next[i]) begin
-        free_ctx_next = i[CTX_W-1:0];
+      if (!ctx_alloc[i]) begin
+        free_ctx_held = i[CTX_W-1:0];
+      end
+      if (!alloc_accepted[i]) begin
+        free_ctx_accepted = i[CTX_W-1:0];
       end
     end
+    free_any_next = job_fire ? !(&alloc_accepted) : !(&ctx_alloc);
+    free_ctx_next = job_fire ? free_ctx_accepted : free_ctx_held;
   end
 
   always @(posedge clk) begin
