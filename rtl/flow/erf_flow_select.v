@@ -361,31 +361,13 @@ module erf_flow_select (
       wire [WIDTH-1:0] in_data = queue_in_data[OFFSET+:WIDTH];
       reg head_valid_reg;
       reg [WIDTH-1:0] head_reg;
-      reg shadow_reg;
-      wire fifo_push;
-      wire fifo_pop;
       // the count is watched by the bound checker only
       /* verilator lint_off UNUSEDSIGNAL */
       wire [$clog2(DEPTH+1)-1:0] fifo_count;
       /* verilator lint_on UNUSEDSIGNAL */
 
       wire head_free = !head_valid_reg || queue_pop[q];
-      wire fifo_real = fifo_valid && !shadow_reg;
-      wire bypass = queue_in_valid[q] && fifo_ready && !fifo_real && head_free;
-
-      // FIFO push ahead of the pop
-      // A deep queue writes an arriving event to its FIFO whenever the FIFO or the head holds one, so the FIFO write
-      // waits for no arbitration. When the head is popped in that cycle the event also goes straight to the head, and
-      // the FIFO copy is marked as a shadow and dropped in the next cycle. The shadow only ever sits alone in the
-      // FIFO, so it costs no room in a queue of two entries or more. The one-entry decode queue keeps the late push,
-      // because its room is dd_ready.
-      if (DEPTH > 1) begin : g_early_push
-        assign fifo_push = queue_in_valid[q] && (fifo_valid || head_valid_reg);
-        assign fifo_pop  = shadow_reg || head_free;
-      end else begin : g_late_push
-        assign fifo_push = queue_in_valid[q] && !bypass;
-        assign fifo_pop  = head_free;
-      end
+      wire bypass = queue_in_valid[q] && fifo_ready && !fifo_valid && head_free;
 
       erf_fifo #(
           .WIDTH(WIDTH),
@@ -393,11 +375,11 @@ module erf_flow_select (
       ) u_fifo (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(fifo_push),
+          .s_valid(queue_in_valid[q] && !bypass),
           .s_ready(fifo_ready),
           .s_data (in_data),
           .m_valid(fifo_valid),
-          .m_ready(fifo_pop),
+          .m_ready(head_free),
           .m_data (fifo_data),
           .count  (fifo_count)
       );
@@ -405,18 +387,14 @@ module erf_flow_select (
       always @(posedge clk) begin
         if (rst) begin
           head_valid_reg <= 1'b0;
-          shadow_reg <= 1'b0;
-        end else begin
-          if (head_free) begin
-            head_valid_reg <= fifo_real || bypass;
-          end
-          shadow_reg <= fifo_push && fifo_ready && bypass;
+        end else if (head_free) begin
+          head_valid_reg <= fifo_valid || bypass;
         end
       end
 
       always @(posedge clk) begin
         if (head_free) begin
-          head_reg <= fifo_real ? fifo_data : in_data;
+          head_reg <= fifo_valid ? fifo_data : in_data;
         end
       end
 
