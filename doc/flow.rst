@@ -161,6 +161,11 @@ without touching the record, and leaves as a write request with its old generati
 is refused, and frees the slot. This happens when a deadline or abort lands in the few cycles between the decoder's
 last column and the engine taking the result.
 
+Every queue keeps its head in a register beside its FIFO, so the lock and generation checks start from flops. An event
+that arrives while the FIFO is empty and the head is free, or is being taken, goes straight to the head register, so a
+queue adds no cycle to a plain FIFO. The FIFO write therefore waits for the selection of that cycle, which makes the
+path from a queue head through the selection into another queue's FIFO one of the longest of the unit.
+
 The engine is four stages after the selection register:
 
 .. list-table::

@@ -207,6 +207,11 @@ the unit.
        For that one cycle the context compares the registered sum with the counter in place of its own register,
        so the timeout cycle is unchanged. The earlier split of the sum into halves is gone, because synthesis had
        merged the halves back into one ripple chain.
+   * - ``u_flow`` ``s_job_tvalid`` to the free context pick in ``erf_flow_intake``
+     -
+     -
+     - The lowest free context is found both with and without this cycle's acceptance, and the accepted beat only
+       chooses between the two, so the job handshake no longer runs through the priority encoder.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -240,18 +245,19 @@ them to their owners. The best slack is the best seen over the runs made for the
      - -88
      - ``rtl/io/erf_read_issue.v``
    * - event queue head through the source arbiter to a queue FIFO write (``u_flow``)
-     - -63
-     - -63
+     - -62
+     - -62
      - ``rtl/flow/erf_flow_select.v``
-   * - engine stage 4 to the count of the allocator's request order (``u_flow``)
-     - -185
+   * - engine stage 4 or soft-buffer state to the count of the allocator's request order (``u_flow``)
+     - -137
      - 51
      - ``rtl/flow/erf_flow_alloc.v``
 
-The free tag path first showed up in the latest full run, whose layout estimate was met with 16 ps to spare.
+The free tag path first showed up in the full run made before the deadline fix, whose layout estimate was met with 16
+ps to spare.
 
-The two flow rows come from the full run made after the deadline fix. Before it they were hidden behind the three
-deadline endpoints, which are all the full run reports per unit, and the event selection path stood at -92 ps. That
-path runs from a queue head through the generation and lock checks and the source arbiter into the bypass that
-decides whether an arriving event is written to its FIFO. Closing it means taking the pop off the FIFO write
-without adding a cycle to any event.
+The two flow rows come from the last full run, made after the deadline and free context fixes, whose layout estimate
+was met with 0 ps to spare. Before those fixes the two paths were hidden behind the three deadline endpoints, which are
+all that a full run reports per unit, and the event selection path stood at -92 ps. That path runs from a queue head
+through the generation and lock checks and the source arbiter into the bypass that decides whether an arriving event
+is written to its FIFO. Closing it means taking the pop off the FIFO write without adding a cycle to any event.
