@@ -173,6 +173,11 @@ without touching the record, and leaves as a write request with its old generati
 is refused, and frees the slot. This happens when a deadline or abort lands in the few cycles between the decoder's
 last column and the engine taking the result.
 
+Every queue keeps its head in a register beside its FIFO, so the lock and generation checks start from flops. An event
+that arrives while the FIFO is empty and the head is free, or is being taken, goes straight to the head register, so a
+queue adds no cycle to a plain FIFO. The FIFO write therefore waits for the selection of that cycle, which makes the
+path from a queue head through the selection into another queue's FIFO one of the longest of the unit.
+
 The engine is four stages after the selection register:
 
 .. list-table::
@@ -355,11 +360,16 @@ once and lets its reads start, like every other step's, from the grant.
 Deadlines, aborts and the commit point
 --------------------------------------
 
-At acceptance the intake adds the job's deadline to the cycle counter and stores the sum with the job tag. Every cycle,
+At acceptance the watch stores the job tag, and the intake adds the job's deadline to the cycle counter. Every cycle,
 all live contexts compare their deadline with the counter and their tag with an incoming abort. The first hit sets the
 context's kill bit, and a deadline and an abort in the same cycle count as an abort. The kill arbiter hands killed
 contexts to the engine, which ends the job as timeout or aborted and adds the trace entry *step abandoned* when a step
 was waiting for its buffer, reading or decoding.
+
+The sum is registered in the intake and reaches the context's deadline register one cycle after acceptance, so the add
+and the fan-out to all deadline registers fall in different cycles. In that cycle the register still holds the
+previous job's deadline, and the context takes its hit from a compare of the registered sum instead. A deadline of 1
+therefore still hits in the cycle after acceptance, as the specification requires.
 
 The writer asks ``commit_req`` before it raises ``m_axi_awvalid``. One cycle later the flow answers ``commit_ack`` with
 ``commit_ok`` high only when the generation is current, the job has a write pending, and no kill is recorded or hits in
