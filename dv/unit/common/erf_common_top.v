@@ -44,7 +44,9 @@ module erf_common_top (
     output wire [99:0] file3_rd_data,
     output wire [511:0] file0_rd_data,
     output wire [19:0] file1_rd_data,
-    output wire [63:0] file2_rd_data
+    output wire [63:0] file2_rd_data,
+    output wire [3:0] sel0_field,
+    output wire [2:0] sel1_field
 );
 
   erf_fifo #(
@@ -90,6 +92,24 @@ module erf_common_top (
       .m_ready(m_ready),
       .m_data (fifo2_m_data),
       .count  (fifo2_count)
+  );
+
+  erf_ctx_sel #(
+      .COUNT(12),
+      .WIDTH(4)
+  ) u_sel0 (
+      .index (addr[3:0]),
+      .fields(wdata[47:0]),
+      .field (sel0_field)
+  );
+
+  erf_ctx_sel #(
+      .COUNT(1),
+      .WIDTH(3)
+  ) u_sel1 (
+      .index (addr[0:0]),
+      .fields(wdata[50:48]),
+      .field (sel1_field)
   );
 
   erf_rr_arb #(
