@@ -1,12 +1,14 @@
 # Stressed-set targets, run outside CI by make targets
 
-TARGET_CASES := $(BUILD)/target_cases
+# This file is read before the tool include that sets BUILD, so the build folder is found here the same way as for
+# the top-level cases.
+TARGET_CASES := $(abspath $(or $(BUILD),build)/target_cases)
 TARGET_PROGRAMS := adaptive static
 TARGET_PAGES := 300
 # The product decodes 4 KiB codewords, so the figure of record is at CIRC 256. TARGET_CIRC=64 selects and runs the set
 # at the layout size instead.
 TARGET_CIRC ?= 256
-TARGET_REPORT := $(BUILD)/test/targets_report.txt
+TARGET_REPORT := $(abspath $(or $(BUILD),build)/test/targets_report.txt)
 
 # The static program's stream takes about 15 million cycles at CIRC 64, and a page moves four times as many beats at
 # CIRC 256, so the watchdog and the case's wait limit are raised for these two runs only. REORDER lets the jobs of one
