@@ -2,13 +2,14 @@
 
 # This file is read before the tool include that sets BUILD, so the build folder is found here the same way as for
 # the top-level cases.
-TARGET_CASES := $(abspath $(or $(BUILD),build)/target_cases)
+TARGET_BUILD := $(abspath $(or $(BUILD),build))
+TARGET_CASES := $(TARGET_BUILD)/target_cases
 TARGET_PROGRAMS := adaptive static
 TARGET_PAGES := 300
 # The product decodes 4 KiB codewords, so the figure of record is at CIRC 256. TARGET_CIRC=64 selects and runs the set
 # at the layout size instead.
 TARGET_CIRC ?= 256
-TARGET_REPORT := $(abspath $(or $(BUILD),build)/test/targets_report.txt)
+TARGET_REPORT := $(TARGET_BUILD)/test/targets_report.txt
 
 # The static program's stream takes about 15 million cycles at CIRC 64, and a page moves four times as many beats at
 # CIRC 256, so the watchdog and the case's wait limit are raised for these two runs only. REORDER lets the jobs of one
@@ -22,7 +23,7 @@ target_$(1)_FILES := $$(TOP_FILES)
 target_$(1)_TOP := erf_tb_top
 target_$(1)_DUT := erf_top
 target_$(1)_SEEDS := 1
-target_$(1)_PLUSARGS := TEST=case CASE_DIR=$(TARGET_CASES)/$(1) RESULTS=$(BUILD)/test/target_$(1)/seed1.results \
+target_$(1)_PLUSARGS := TEST=case CASE_DIR=$(TARGET_CASES)/$(1) RESULTS=$(TARGET_BUILD)/test/target_$(1)/seed1.results \
   $(TARGET_PLUSARGS)
 target_$(1)_PARAMS := CIRC=$(TARGET_CIRC)
 target_$(1)_TIMEOUT := 14400
