@@ -218,6 +218,13 @@ the unit.
      - 271
      - The grant queue pointer now drives only the head register. The event selection reads the grant from that
        register, and its pop reaches the count through one short step.
+   * - ``u_flow`` job deadline field to a context deadline in ``erf_flow_watch``
+     -
+     -
+     - The intake registers the whole sum, and the context's deadline register loads it one cycle after acceptance.
+       For that one cycle the context compares the registered sum with the counter in place of its own register,
+       so the timeout cycle is unchanged. The earlier split of the sum into halves is gone, because synthesis had
+       merged the halves back into one ripple chain.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -246,15 +253,23 @@ them to their owners. The best slack is the best seen over the runs made for the
      - slack (ps)
      - best slack (ps)
      - file
-   * - job deadline field to a context deadline (``u_flow``)
-     - -125
-     - 252
-     - ``rtl/flow/erf_flow_intake.v``
    * - free tag register of the read issuer (``u_issue``)
      - -88
      - -88
      - ``rtl/io/erf_read_issue.v``
+   * - event queue head through the source arbiter to a queue FIFO write (``u_flow``)
+     - -63
+     - -63
+     - ``rtl/flow/erf_flow_select.v``
+   * - engine stage 4 to the count of the allocator's request order (``u_flow``)
+     - -185
+     - 51
+     - ``rtl/flow/erf_flow_alloc.v``
 
-The deadline sum is still split into two halves in the RTL, but in the latest full run synthesis built it as one
-ripple chain again, and the layout estimate of that run was met with 16 ps to spare. The free tag path first showed up
-in that run.
+The free tag path first showed up in the latest full run, whose layout estimate was met with 16 ps to spare.
+
+The two flow rows come from the full run made after the deadline fix. Before it they were hidden behind the three
+deadline endpoints, which are all the full run reports per unit, and the event selection path stood at -92 ps. That
+path runs from a queue head through the generation and lock checks and the source arbiter into the bypass that
+decides whether an arriving event is written to its FIFO. Closing it means taking the pop off the FIFO write
+without adding a cycle to any event.
