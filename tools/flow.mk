@@ -25,9 +25,11 @@ corner_field = $(patsubst $(2)%,%,$(filter $(2)%,$(subst -, ,$(1))))
 corner_params = CIRC=$(call corner_field,$(1),c) CONTEXTS=$(call corner_field,$(1),x) \
   SOFT_BITS=$(call corner_field,$(1),s) STRIPE_MAX=$(call corner_field,$(1),r)
 LOW_CORNER := c64-x4-s2-r4
+# A context count that is not a power of two, so that no context select may rely on an index past the last context
+ODD_CONTEXTS := c64-x12-s3-r4
 ASAP7_PARAMS := CIRC=64
-LINT_BUILDS := default $(CORNERS) asap7
-ELAB_BUILDS := default $(LOW_CORNER) asap7
+LINT_BUILDS := default $(CORNERS) $(ODD_CONTEXTS) asap7
+ELAB_BUILDS := default $(LOW_CORNER) $(ODD_CONTEXTS) asap7
 
 # Modules that elaboration keeps as black boxes, such as a clock gate cell.
 ELAB_BLACKBOXES ?=
@@ -283,7 +285,10 @@ coverage-report: $(COV_RUNS)
 
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := fifo rr_arb flow_alloc read_issue
+FORMAL_PROOFS := fifo rr_arb flow_alloc read_issue obuf raid flow_seq
+# Proofs that fail on a known issue or do not finish. Each keeps its own target, make formal-NAME, but stays out of
+# make formal.
+FORMAL_OPEN := rebuild_queue flow_select
 FORMAL_TIMEOUT ?= 1200
 
 # $(1) proof
@@ -304,7 +309,7 @@ formal-$(1):
 	  fi
 endef
 
-$(foreach p,$(FORMAL_PROOFS),$(eval $(call formal_rule,$(p))))
+$(foreach p,$(FORMAL_PROOFS) $(FORMAL_OPEN),$(eval $(call formal_rule,$(p))))
 
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
