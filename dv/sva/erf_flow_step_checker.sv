@@ -64,8 +64,10 @@ module erf_flow_step_checker #(
   int folded[NB];
   logic cleared[NB];
   logic fills;
+  logic member;
 
-  assign fills = rg_valid && (rg_fold != FOLD_SWEEP);
+  assign fills  = rg_valid && (rg_fold != FOLD_SWEEP);
+  assign member = rg_fold == FOLD_MEMBER;
 
   // reads posted in the running step, counted again after a rerun
   always_ff @(posedge clk) begin
@@ -106,17 +108,19 @@ module erf_flow_step_checker #(
       end
       if (fills) begin
         cleared[rg_buf] <= 1'b0;
-        folded[rg_buf]  <= int'(rg_first) + int'(rg_count);
+        folded[rg_buf]  <= member ? int'(rg_count) : int'(rg_first) + int'(rg_count);
         delta[rg_buf]   <= rg_delta;
-        if (rg_first == 5'd0) begin
+        if (rg_first == 5'd0 || member) begin
           center[rg_buf] <= rg_offsets;
         end
       end
     end
   end
 
+  // A member group's first field names its landing slot, not a read of a series. A lone slot 1 member is posted
+  // onto the buffer its own setup clears in the same cycle, so member groups are left out of the extension check.
   assert property (@(posedge clk) disable iff (rst)
-                   fills && rg_first != 5'd0 |-> !(buf_setup_valid && buf_setup_clear && buf_setup_buf == rg_buf) &&
+                   fills && !member && rg_first != 5'd0 |-> !(buf_setup_valid && buf_setup_clear && buf_setup_buf == rg_buf) &&
                    !cleared[rg_buf] && folded[rg_buf] == int'(rg_first) && center[rg_buf] == rg_offsets &&
                    (rg_first == 5'd1 || delta[rg_buf] == rg_delta))
   else
