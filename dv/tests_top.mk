@@ -105,8 +105,8 @@ $(eval $(call top_test,top_random_4,$(call RANDOM_TRAFFIC,4),4,CONTEXTS=32))
 $(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 2 3,))
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
-# not fail it. In top_sweep_rerun the engine issues one more sense after the abnormal response with CAP 1.
-KNOWN_FAILING := top_sweep_rerun
+# not fail it.
+KNOWN_FAILING :=
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases

@@ -31,6 +31,7 @@ module erf_read_issue_formal #(
     input logic tag_release_busy,
     input logic [CTX_W-1:0] tag_release_ctx,
     input logic [`ERF_CHAN_W-1:0] tag_release_chan,
+    input logic tag_release_abnormal,
     input logic [`ERF_CHAN_W-1:0] watch_chan
 );
 
@@ -117,7 +118,8 @@ module erf_read_issue_formal #(
       .tag_release_tag       (tag_release_tag),
       .tag_release_busy      (tag_release_busy),
       .tag_release_ctx       (tag_release_ctx),
-      .tag_release_chan      (tag_release_chan)
+      .tag_release_chan      (tag_release_chan),
+      .tag_release_abnormal  (tag_release_abnormal)
   );
 
   // start in reset

@@ -50,7 +50,8 @@ module erf_intake (
     tag_release_tag,
     tag_release_busy,
     tag_release_ctx,
-    tag_release_chan
+    tag_release_chan,
+    tag_release_abnormal
 );
 
   parameter CIRC = 256;
@@ -122,6 +123,7 @@ module erf_intake (
   output wire tag_release_busy;
   output wire [CTX_W-1:0] tag_release_ctx;
   output wire [CHAN_W-1:0] tag_release_chan;
+  output wire tag_release_abnormal;
 
   integer i;
 
@@ -325,6 +327,10 @@ module erf_intake (
   assign tag_release_busy  = pkt_busy_reg;
   assign tag_release_ctx   = pkt_ctx_reg;
   assign tag_release_chan  = pkt_chan_reg;
+
+  // A live page read that ends short, long or failed stops its context's group in the issuer with the same release,
+  // so the freed credit is not spent on a read the flow will cancel. A stripe member's partner read is kept.
+  assign tag_release_abnormal = done && (end_class != `ERF_RDONE_OK) && (pkt_fold_reg != `ERF_FOLD_MEMBER);
 
   // soft assembler beats
   always @(posedge clk) begin

@@ -66,7 +66,8 @@ module erf_read_issue (
     tag_release_tag,
     tag_release_busy,
     tag_release_ctx,
-    tag_release_chan
+    tag_release_chan,
+    tag_release_abnormal
 );
 
   parameter CONTEXTS = 32;
@@ -163,6 +164,7 @@ module erf_read_issue (
   input wire tag_release_busy;
   input wire [CTX_W-1:0] tag_release_ctx;
   input wire [CHAN_W-1:0] tag_release_chan;
+  input wire tag_release_abnormal;
 
   integer c;
   integer r;
@@ -335,6 +337,10 @@ module erf_read_issue (
     end
   end
 
+  // The flow stops a step at its first abnormal response, so the rest of that context's group is dropped here in the
+  // cycle the response ends rather than after the flow's cancel arrives.
+  wire stop_valid = tag_release_valid && tag_release_busy && tag_release_abnormal;
+
   // requests
   // A context is not granted in the cycle its new group or job arrives, so the entry that the grant reads next cycle
   // is still the one it was granted on.
@@ -345,6 +351,7 @@ module erf_read_issue (
       want_issue[c] = pend_live[c] && (used_reg[c] < budget_reg[c]) && chan_credit[pend_chan_reg[c]];
       arb_req[c] = !sel_valid_reg
           && !(rg_valid && (rg_ctx == c[CTX_W-1:0]))
+          && !(stop_valid && (tag_release_ctx == c[CTX_W-1:0]))
           && !(job_start_valid && (job_start_ctx == c[CTX_W-1:0]))
           && (want_cut[c] || (want_issue[c] && free_valid_reg && slot_free));
     end
@@ -387,6 +394,9 @@ module erf_read_issue (
             end
             used_reg[r] <= used_reg[r] + 1'b1;
           end
+        end
+        if (stop_valid && (tag_release_ctx == r[CTX_W-1:0])) begin
+          pend_valid_reg[r] <= 1'b0;
         end
         if (job_start_valid && (job_start_ctx == r[CTX_W-1:0])) begin
           budget_reg[r] <= job_start_budget;

@@ -204,6 +204,7 @@ module erf_top #(
   wire                      tag_release_busy;
   wire [CTX_W-1:0]          tag_release_ctx;
   wire [`ERF_CHAN_W-1:0]    tag_release_chan;
+  wire                      tag_release_abnormal;
 
   // intake to soft assembler
   wire                      fa_valid;
@@ -765,7 +766,8 @@ module erf_top #(
       .tag_release_tag       (tag_release_tag),
       .tag_release_busy      (tag_release_busy),
       .tag_release_ctx       (tag_release_ctx),
-      .tag_release_chan      (tag_release_chan)
+      .tag_release_chan      (tag_release_chan),
+      .tag_release_abnormal  (tag_release_abnormal)
   );
 
   // intake
@@ -816,7 +818,8 @@ module erf_top #(
       .tag_release_tag       (tag_release_tag),
       .tag_release_busy      (tag_release_busy),
       .tag_release_ctx       (tag_release_ctx),
-      .tag_release_chan      (tag_release_chan)
+      .tag_release_chan      (tag_release_chan),
+      .tag_release_abnormal  (tag_release_abnormal)
   );
 
   // soft assembler
