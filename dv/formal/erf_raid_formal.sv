@@ -276,7 +276,31 @@ module erf_raid_formal #(
 
 `ifdef ERF_FORMAL_WAIT_QUEUE
   // nothing lost: a rebuild request always finds room in the wait queue
-  always @* if (live && u_dut.d_wait) assert (u_dut.wait_room);
+  always @* if (live && u_dut.order_push) assert (u_dut.wait_room);
+
+  // The queue order holds each queued context exactly once. These make the room check inductive.
+  logic [CONTEXTS-1:0] in_order;
+  logic order_unique;
+  logic [CTX_W-1:0] order_entry;
+
+  always_comb begin
+    in_order = '0;
+    order_unique = 1'b1;
+    order_entry = '0;
+    for (int i = 0; i < CONTEXTS; i++) begin
+      if (i < int'(u_dut.wait_count)) begin
+        order_entry = u_dut.u_wait.storage[CTX_W'(int'(u_dut.u_wait.read_ptr_reg) + i)];
+        if (in_order[order_entry]) order_unique = 1'b0;
+        in_order[order_entry] = 1'b1;
+      end
+    end
+  end
+
+  always @* if (live) assert (order_unique && (in_order == u_dut.queued_reg));
+  always @* if (live) assert (u_dut.u_wait.full_reg == (int'(u_dut.wait_count) == CONTEXTS));
+  always @* if (live) assert (u_dut.u_wait.empty_reg == (u_dut.wait_count == '0));
+  always @* if (live) assert (u_dut.u_wait.write_ptr_reg == CTX_W'(u_dut.u_wait.read_ptr_reg + u_dut.wait_count));
+  always @* if (live) assert (int'(u_dut.wait_count) <= CONTEXTS);
 `else
   // exclusive ownership
   always @* if (live && grant_event) assert (!owner_live[re_acc]);

@@ -126,6 +126,6 @@ bind erf_raid erf_raid_checker #(
     .counted1    (counted_reg[1]),
     .acc_rd_valid(acc_rd_valid),
     .acc_rd_acc  (acc_rd_acc),
-    .wait_push   (d_wait),
+    .wait_push   (order_push),
     .wait_room   (wait_room)
 );

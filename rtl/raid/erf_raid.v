@@ -69,7 +69,7 @@ module erf_raid #(
   localparam GROUP_W = 5;
   localparam COUNT_W = 6;
   localparam ACCS = 2;
-  localparam WAIT_W = CTX_W + G + GROUP_W + SLOTS + `ERF_PLANE_W + `ERF_PTYPE_W;
+  localparam INFO_W = GROUP_W + SLOTS + `ERF_PLANE_W + `ERF_PTYPE_W;
   localparam [`ERF_COL_W-1:0] LAST_COL = `ERF_BLOCK_COLS - 1;
 
   input wire clk;
@@ -357,56 +357,124 @@ module erf_raid #(
   wire d_event = d_valid && !d_wait;
 
   // rebuilds waiting for an accumulator, in request order
+  // A context keeps one waiting entry. A repeat request from a context that is still queued rewrites its entry in
+  // place and keeps its place in the order, because a stale entry left behind a blocked head would fill the queue.
+  reg [CONTEXTS-1:0] queued_reg;
+  reg [CONTEXTS*G-1:0] wait_gen_reg;
+  reg [CONTEXTS*INFO_W-1:0] wait_info_reg;
+
   wire wait_room;
   wire wait_valid;
   wire wait_pop;
-  wire [WAIT_W-1:0] wait_head;
+  wire [CTX_W-1:0] head_ctx;
   wire [$clog2(CONTEXTS+1)-1:0] wait_count;
+  wire d_queued;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_d_queued (
+      .index (d_ctx),
+      .fields(queued_reg),
+      .field (d_queued)
+  );
+
+  // A head whose context asks again in this cycle is neither granted nor dropped. It stays at the head with the new
+  // request written over it, so a full queue never takes a push and a pop of one context at once.
+  wire head_repeat = d_wait && (d_ctx == head_ctx);
+  wire order_push = d_wait && !d_queued;
 
   erf_fifo #(
-      .WIDTH(WAIT_W),
+      .WIDTH(CTX_W),
       .DEPTH(CONTEXTS)
   ) u_wait (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(d_wait),
+      .s_valid(order_push),
       .s_ready(wait_room),
-      .s_data ({d_ctx, d_gen, d_group, d_survivors, d_plane, d_ptype}),
+      .s_data (d_ctx),
       .m_valid(wait_valid),
       .m_ready(wait_pop),
-      .m_data (wait_head),
+      .m_data (head_ctx),
       .count  (wait_count)
   );
 
-  wire [CTX_W-1:0] head_ctx;
+  always @(posedge clk) begin
+    if (rst) begin
+      queued_reg <= {CONTEXTS{1'b0}};
+    end else begin
+      for (m = 0; m < CONTEXTS; m = m + 1) begin
+        if (order_push && (d_ctx == m[CTX_W-1:0])) begin
+          queued_reg[m] <= 1'b1;
+        end else if (wait_pop && (head_ctx == m[CTX_W-1:0])) begin
+          queued_reg[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (m = 0; m < CONTEXTS; m = m + 1) begin
+      if (d_wait && (d_ctx == m[CTX_W-1:0])) begin
+        wait_gen_reg[m*G+:G] <= d_gen;
+        wait_info_reg[m*INFO_W+:INFO_W] <= {d_group, d_survivors, d_plane, d_ptype};
+      end
+    end
+  end
+
   wire [G-1:0] head_gen;
+  wire [INFO_W-1:0] head_info;
   wire [GROUP_W-1:0] head_group;
   wire [SLOTS-1:0] head_survivors;
   wire [`ERF_PLANE_W-1:0] head_plane;
   wire [`ERF_PTYPE_W-1:0] head_ptype;
-
-  assign {head_ctx, head_gen, head_group, head_survivors, head_plane, head_ptype} = wait_head;
-
-  // A waiting rebuild whose context has moved on is dropped at the head. A grant waits for a cycle in which stage D
-  // has no answer to send, because both leave through the one event register.
-  wire [G-1:0] head_gen_now;
 
   erf_ctx_sel #(
       .COUNT(CONTEXTS),
       .WIDTH(G)
   ) u_head_gen (
       .index (head_ctx),
-      .fields(ctx_gen),
-      .field (head_gen_now)
+      .fields(wait_gen_reg),
+      .field (head_gen)
   );
 
-  wire head_stale = (head_gen_now != head_gen);
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(INFO_W)
+  ) u_head_info (
+      .index (head_ctx),
+      .fields(wait_info_reg),
+      .field (head_info)
+  );
+
+  assign {head_group, head_survivors, head_plane, head_ptype} = head_info;
+
+  // A waiting rebuild whose context has moved on is dropped at the head. A grant waits for a cycle in which stage D
+  // has no answer to send, because both leave through the one event register.
+  reg [CONTEXTS-1:0] wait_stale;
+  wire head_stale;
+
+  always @* begin
+    for (m = 0; m < CONTEXTS; m = m + 1) begin
+      wait_stale[m] = (wait_gen_reg[m*G+:G] != ctx_gen[m*G+:G]);
+    end
+  end
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_head_stale (
+      .index (head_ctx),
+      .fields(wait_stale),
+      .field (head_stale)
+  );
+
   wire free_any = !(&owned_reg);
   wire free_acc = owned_reg[0];
-  wire grant = wait_valid && !head_stale && free_any && !d_event;
+  wire grant = wait_valid && !head_stale && !head_repeat && free_any && !d_event;
   wire [ACCS-1:0] grant_acc = grant ? (free_acc ? 2'b10 : 2'b01) : 2'b00;
 
-  assign wait_pop = wait_valid && (head_stale || grant);
+  assign wait_pop = wait_valid && !head_repeat && (head_stale || grant);
 
   // releases: on request, or once the owner's generation differs
   reg  [  ACCS-1:0] release_now;
@@ -575,8 +643,7 @@ module erf_raid #(
 
   assign acc_rd_bits = acc_bits[rd_acc_reg[2]];
 
-  // The wait queue holds one entry per context and a context has at most one rebuild request outstanding, so its
-  // room is watched by the bound checker only.
+  // The wait queue holds at most one entry per context, so its room is watched by the bound checker only.
   wire unused_wait;
   assign unused_wait = &{1'b0, wait_room, wait_count};
 
