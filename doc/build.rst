@@ -342,10 +342,10 @@ that a job whose kill is recorded has its record queued within ``24 * CONTEXTS``
 and port. The same bound, counted over cycles in which the completion queue has room, is a concurrent assertion in
 ``erf_flow_progress_checker``, and the sequencer's own checker holds the full bound. Both run in every top-level test.
 
-``make formal-rebuild_queue`` checks that a rebuild request always finds room in the RAID unit's wait queue. It is kept
-out of ``make formal`` because it fails (see the known issues). A stale request stays in the queue until it reaches the
-head, and the queue holds one entry per context, so a context that ends and asks again while a live request waits at
-the head can fill it.
+``make formal-rebuild_queue`` checks that a rebuild request always finds room in the RAID unit's wait queue. It holds
+because the queue keeps one entry per context and a repeat request rewrites that entry. The wrapper also asserts that
+the queue order holds each waiting context exactly once, which makes the room check inductive. PDR proves it without a
+depth bound, because the base case of k-induction to depth 24 had not finished after ten minutes.
 
 ``make -j3 formal`` took 91 seconds on a shared machine under heavy load. The times below come from single runs of the
 new proofs on that machine, with the time the solvers used beside the wall time.
@@ -366,5 +366,5 @@ new proofs on that machine, with the time the solvers used beside the wall time.
      - 81 s
      - 57 s
    * - ``erf_rebuild_queue``
-     - 5 s to its counterexample
-     - 1 s
+     - 6 s
+     - not read

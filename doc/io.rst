@@ -44,6 +44,9 @@ either
   issues the read.
 
 Because only the context's own channel enters its request, a capped channel holds back only the contexts that read on it.
+When a live page read ends short, long or with a fail status, the issuer drops the rest of that context's group in the
+cycle of the release, so the credit it returns is not spent before the flow cancels the step. Stripe member reads are
+left out, because the partner read of a member pair is still wanted.
 A context is not granted in a cycle in which its ``rg_valid`` or ``job_start_valid`` arrives. Nothing is granted in the
 cycle after a grant, so the descriptor stream carries at most one read every two cycles, which is also what its two beats
 need.
@@ -297,6 +300,10 @@ These signals connect ``erf_intake`` to ``erf_read_issue`` and go no further.
      - intake to issuer
      - ``CTX_W``, 4
      - from the entry held for the response
+   * - ``tag_release_abnormal``
+     - intake to issuer
+     - 1
+     - the live response of a page read (not a stripe member) ended short, long or with a fail status
 
 Checkers
 --------

@@ -28,8 +28,9 @@ A rebuild, step by step
    It compares every entry with the job's die in parallel, so the survivors are the valid entries that do not match,
    and counts them with an adder tree. The answer is a refusal (map unloaded, die not in its group, or budget) or a
    place in the wait queue.
-3. The wait queue grants accumulators in request order. A head whose context has moved on is dropped. The grant goes
-   to the flow as a *ready* event with the accumulator number.
+3. The wait queue grants accumulators in request order. It holds one entry per context, so a context that asks again
+   while an older request of its own still waits takes over that entry and its place. A head whose context has moved
+   on is dropped. The grant goes to the flow as a *ready* event with the accumulator number.
 4. The flow asks the allocator for two landing buffers, which the rebuild keeps until its last member is folded in.
 5. Each round fills the two landing slots one RAID unit answer at a time. A slot whose member failed once asks for the
    same member again, and otherwise the slot asks for the next member of the walk, the lowest survivor not yet handed
