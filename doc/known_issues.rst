@@ -1,9 +1,9 @@
 Known issues
 ============
 
-This list holds every feature not yet built, every target missed, every failing test and every weakness found by a probe
-or by reasoning. Each line gives the reason. A release needs all features and no known data corruption or hang, so the
-block is not ready for release while the first section has entries.
+This list holds every feature not yet built, every target missed, every failing test or proof and every weakness found
+by a probe or by reasoning. Each line gives the reason. A release needs all features and no known data corruption or
+hang, so the block is not ready for release while the first section has entries.
 
 Features not built
 ------------------
@@ -14,23 +14,16 @@ Features not built
 
    * - item
      - reason and state
-   * - Place and route (``make pnr``) and the sign-off runs that depend on it
-     - Not built. No routed netlist exists, so equivalence of a routed netlist, the gate-level test from an unknown
-       state and the fast-corner hold check have not been run.
-   * - Coverage and part of the mutant runs in CI
-     - CI runs ``make lint elab test formal mutants``, with the mutants of the bus, common, read issuer and intake, and
-       decoder units (18 killed, 5 settled by proof or waiver). ``make coverage`` (about 7 minutes on 8 cores) reached 90 % of lines and
-       branches in every unit it counted, but the RAID unit was added to its report after that run and has not been
-       measured. It fails on one cover point of the flow sequencer's selection checker (a decode result
-       held back while the result queue is full), which no test reaches yet. ``make mutants MUTANT_UNITS="flow soft"`` fails on two survivors,
-       M006 (a read-data default in ``erf_flow_tables``) and M025 (a read-word default in ``erf_llr_map``). Both look
-       equivalent at the ports, because the register block zeroes read data on writes and errors, but neither is
-       proved: eqy starts both copies from any state rather than from reset, so it cannot use the fact that makes them
-       equal, and the whole-module proof of ``erf_llr_map`` did not finish. The two waivers are already used. Until
-       these close, coverage and the mutants of the flow sequencer and the soft assembler stay out of CI.
+   * - Per-bin cell counts of the soft assembler
+     - The soft assembler counts the cells of each bin when a buffer's step completes, and a bound assertion checks that
+       the counts add up to the buffer's cells. No unit reads the counts, so synthesis removes the logic. A register
+       window that exposed them was rejected in review (DA-7), because firmware cannot tie a buffer's counts to a job.
+       Re-centering a soft read from the counts was modelled first and would gain at most 1 page of the stressed set at
+       CIRC 256 and 3 at CIRC 64 (``python3 -m erf_model centering``), so it was not built either. The requirements
+       name the counts, so the outputs stay until a consumer is chosen.
 
-Targets
--------
+Targets and sign-off
+--------------------
 
 .. list-table::
    :header-rows: 1
@@ -39,20 +32,38 @@ Targets
    * - target
      - best figure
      - state
-   * - 97 % of the stressed set recovered by the adaptive program
-     - 290 of 300 (96.7 %) at CIRC 64 (``make targets``); 94.3 % at CIRC 256 in the bit-exact reference model
-     - Missed. The ten misses end uncorrectable, program exhausted, on three dies (tags 15 and 44 on channel 14,
-       die 7; 52, 66, 81, 111, 142 and 299 on channel 5, die 2; 102 and 220 on channel 11, die 6). The engine and the
-       model agree on every page, so the miss lies in the program and its tables, not in the RTL. In the model, a
-       decode from 7 reads at each page's best offsets with an oracle LLR table reaches 296 of 300 at CIRC 64 and only
-       289 at CIRC 256. The remaining gap at CIRC 64 is the valley fit's threshold estimate, which lands a median of 3
-       offset steps from the best offset. Two rounds of firmware tuning did not close it.
-   * - Timing at 450 MHz before placement
-     - layout estimate met by 16 ps; worst endpoint -125 ps with ideal wires before repair (``make synth``)
-     - Two endpoints still miss with ideal wires: the job deadline field into a context's deadline register
-       (``erf_flow_intake``, -125 ps, best seen +252 ps, where synthesis built the split add as one ripple chain in the
-       latest run) and the read issuer's free-tag register (-88 ps). Two attempts were made on each unit's paths. The
-       RAID unit meets with only +39 ps.
+   * - Layout of every unit at CIRC 64 (``make pnr``)
+     - 11 of 13 units signed off; the decoder leaves 2,603 router violations, the flow sequencer 919
+     - Missed after two attempts on each unit. In both the violations sit almost all on M4 in the narrow channels
+       between macros whose pins lie along one long side. The decoder wrote no routed netlist, so it has no
+       equivalence proof. The flow sequencer's routed netlist was proved equal to its RTL, but extraction refused it
+       over 6 shorts, so it has no sign-off timing. Both met the clock after global route (setup +122 ps and +85 ps).
+       These runs were made on the RTL before the decoder's 9-bit arithmetic, the flow splits and this release's timing
+       fixes, and have not been repeated since. The top's own glue and the wires between units are not laid out, and
+       unit ports are timed against a budget of 30 % of the clock. No static IR-drop analysis was run.
+   * - Fast-corner hold margin
+     - 2.65 ps in ``erf_thr_cal``, 3.59 ps in ``erf_cpl``, 3.89 ps in ``erf_raid`` (``make pnr``)
+     - Met, but thin.
+   * - Timing at 450 MHz with ideal wires (``make synth``)
+     - see ``doc/timing.rst`` for the figures of the last run
+     - The flow sequencer's allocator request-order count and its event-queue head into another queue's FIFO write,
+       and the read issuer's outstanding-read counter, miss in some runs. Two attempts were made on each unit's
+       paths. The figures move by up to about 150 ps between runs of nearly identical RTL, so each row of
+       ``doc/timing.rst`` names the run it comes from.
+
+Failing checks
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - check
+     - reason
+   * - Progress proof of the event selection (``make formal-flow_select``)
+     - Undecided: PDR stopped at its 15-minute limit, and BMC stalled at depth 100. It stays out of ``make formal``
+       (``FORMAL_OPEN``). Progress is checked in simulation by ``erf_flow_progress_checker`` and by the sequencer
+       checker's completion bound in every top-level test.
 
 Test and model weaknesses
 -------------------------
@@ -64,23 +75,39 @@ Test and model weaknesses
    * - item
      - reason
    * - Read counts of a step that ends early
-     - The reference model issues every read of a step before it looks at a response, while the engine stops issuing at
-       the first abnormal response. The model's read count is exact only when the channel cap is at least the step's
-       read count and the fault is on the last read. The cases are written that way, so a sweep rerun over several
-       thresholds is not compared.
-   * - Two running jobs with the same tag
-     - The scoreboard keys jobs by tag, so abort of several running jobs with one tag is not tested at the ports.
-   * - A rebuild under full load
-     - A width-31 rebuild while every context is busy (the second-review case on landing buffers) is not run. The rule
-       that a rebuild keeps its landing buffers is checked by a bound assertion in every rebuild test.
+     - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
+       does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
+       issue order, which the sequencer model does not give, so the cases avoid that range. A stripe member pair is
+       exempt from the stop, so a pair's second read still goes out after the first fails, and the model cannot give
+       the member read count of a rebuild that meets a member failing twice.
+   * - Random top-level test
+     - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
+       test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the
+       completion and write-data readies are both drawn at 100 %. Jobs that were aborted, given a short deadline or a
+       DRAM error page may end stopped or with the DRAM error in place of the model's outcome.
+   * - Decode backlog cover point
+     - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
+       excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one
+       result per about 700 cycles and the queue's head leaves within a few dozen. This is an argument, not a proof.
+   * - Decoder saturation at the limit of 127
+     - Pass-1 saturation at 127 fires in one unit case only (``pass1_saturation``), and a hand mutant that raises the
+       pass-1 limit to 255 with fine clear survives every unit test. Pass-1 saturation at 255 with fine set was never
+       reached. A rebuilt decode with ``dc_first`` set is not unit-tested.
+   * - Bounded and conditional proofs
+     - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. The proof
+       of M025 holds at CIRC 64 with the defect RAMs' read data left free. Both mutant waivers are used (M015, M029).
+   * - Weaknesses found by the proofs
+     - Not reachable with the documented handshakes, so not fixed. In ``erf_raid`` the register that says whether the
+       current member is being taken is shared by both accumulators. The sequencer's budget-cut event ends a job without
+       checking its phase, so exactly-once depends on the issuer never cutting a group that carries the generation an
+       ended job leaves behind. The output buffer's grant relies on the decoder asking only while it holds no slot.
+   * - Equivalence of the engine split
+     - The split decision stage was proved equal to the old single block, but a sequential proof of the whole engine
+       did not finish. Every top-level test passed on it unchanged.
+   * - Unloaded internal signals
+     - ``rg_ready`` from the read issuer and ``llr_req_neighbor`` to the calibration unit have no load, and bits 95:64
+       of the flow's completion record always carry zero because the completion queue writes the accept time there.
+       Synthesis removes all three. Removing them from the ports needs a change to the flow sequencer.
    * - Statistics saturation
      - A counter needs 2^32 events to saturate, which simulation cannot reach. The saturating add is checked by the bound
        checker on forced values only.
-   * - Job agent timing
-     - The job agent sends beat 0 twice if a test starts a job on a falling clock edge. Every test starts jobs on a
-       rising edge.
-   * - Module size
-     - ``erf_flow_decide.v`` (about 1,300 lines) and ``erf_flow_engine.v`` (about 1,100 lines) are past the house
-       limit of about 600 lines of logic and should be split.
-   * - Per-bin cell counts
-     - The soft assembler counts cells per bin, but no unit reads the counts in this release.

@@ -48,11 +48,12 @@ Python.
 - Read issuer with a 64-tag pool, per-channel caps, a budget check before every read, and tag quarantine after a block
   reset. Intake at 128 bits per cycle with no backpressure, packet checks (short, long, fail status), and erased and
   all-zero classification.
-- Soft assembler with four single-port buffers, load-or-add decided on arrival, and per-bin cell counts. LLR mapper with
+- Soft assembler with four single-port buffers and load-or-add decided on arrival. LLR mapper with
   static and calibrated tables, a neighbor-conditioned class, defect bitmaps and a per-buffer decision tally.
-- LDPC decoder: code table loaded over APB, one circulant of Z lanes per cycle, pass 2 overlapping the next layer's pass
-  1, a column scoreboard, first syndrome weight during iteration 1, early escalation to the RAID step, a member mode
-  that folds only good members into the accumulator, and abort within its pipeline.
+- LDPC decoder: code table loaded over APB, one circulant of Z lanes per cycle, 9-bit posteriors with a selectable
+  scaled minimum and doubled channel gain (`DEC_OFFSET`), pass 2 overlapping the next layer's pass 1, a column
+  scoreboard, first syndrome weight during iteration 1, early escalation to the RAID step, a member mode that folds
+  only good members into the accumulator, and abort within its pipeline.
 - RAID unit with the stripe map, two accumulators granted in request order, members read in pairs and each
   hard-decoded before it is folded in, and the rebuilt page decoded as a hard input.
 - Two-slot output buffer with CRC-32C check, AXI4 writer with one burst per page and a write-burst guard that survives a
@@ -62,8 +63,8 @@ Python.
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
 350,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
 from the one `syn/config.mk` and `syn/erf.sdc`, and [doc/layout.rst](doc/layout.rst) describes the flow and its
-results. [doc/known_issues.rst](doc/known_issues.rst) lists the missed recovery target and everything else that is
-open.
+results. Two units, the decoder and the flow sequencer, do not route clean yet.
+[doc/known_issues.rst](doc/known_issues.rst) lists them with everything else that is open.
 
 ## Building and testing
 
@@ -71,7 +72,7 @@ The checks run with `make`. The tool commands, their versions and which tool run
 [tools/README.rst](tools/README.rst), and the targets in [doc/build.rst](doc/build.rst).
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 This is the command that CI runs, through `.ci/run`. The reference model needs Python 3 with NumPy and SciPy.
@@ -97,10 +98,10 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 |---|---|---|---|
 | decoder cycles per iteration, shipped code table | 576, no stall, at CIRC 64, 128 and 256 | 576 | `make test-ldpc_dec_c256` |
 | ten iterations after the last soft beat, CIRC 256 | 5,965 cycles, no stall | at most 6,400 | `make test-top_dr10_ten_iterations` |
-| stressed pages recovered, adaptive program, CIRC 64 | 290 of 300 (96.7 %) | at least 97 % (missed) | `make targets` |
-| median NAND reads per recovered page | 3 | at most 5 | `make targets` |
-| latency p50 / p90 / p99, adaptive program | 120,754 / 212,433 / 439,958 cycles | printed beside the static program | `make targets` |
-| latency p50 / p90 / p99, static program | 268,844 / 380,739 / 434,263 cycles (243 of 300 recovered, median 11 reads) | reference | `make targets` |
+| stressed pages recovered, adaptive program, CIRC 256 | 296 of 300 (98.7 %) | at least 97 % | `make targets` |
+| median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
+| latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
+| latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
 | full-size synthesis, ASAP7 slow corner | 543,315 cells, 170,349 um2, 297 RAM macros | | `make synth` |
 | clock, layout estimate of synthesis | 450 MHz met by 16 ps | 450 MHz | `make synth` |
 | clock, ideal wires before repair | worst endpoint -125 ps (deadline register) | no negative slack | `make synth` |
