@@ -139,7 +139,8 @@ and where it stands. The tests run in ``make test``.
      - The register block sends ``{fine, scale, b}`` as the 4-bit ``dec_mode``, which the decoder takes into its command
        register when a decode starts.
      - ``top_registers`` (``DEC_OFFSET`` reads back 0x33 after an all-ones write), the decoder cases ``scaled_fine``,
-       ``fine_erasures`` and ``fine_saturation``
+       ``fine_erasures`` and ``fine_saturation``, and ``top_scaled_soft_ladder`` and ``top_scaled_calibrate_contexts``
+       at the top level
      - passes
    * - DA-2
      - medium
