@@ -395,8 +395,8 @@ module erf_flow_seq_formal #(
   // jobs owed a completion
   wire accept = u_dut.accept_valid;
   wire [CTX_W-1:0] accept_ctx = u_dut.accept_ctx;
-  wire push = u_dut.u_engine.live && u_dut.u_engine.p4_cpl_push;
-  wire [CTX_W-1:0] push_ctx = u_dut.u_engine.p4_ctx;
+  wire push = u_dut.u_engine.u_act.live && u_dut.u_engine.u_act.p4_cpl_push;
+  wire [CTX_W-1:0] push_ctx = u_dut.u_engine.u_act.p4_ctx;
 
   logic [CONTEXTS-1:0] owed_reg;
   always @(posedge clk) begin
@@ -413,7 +413,7 @@ module erf_flow_seq_formal #(
   // nothing lost, nothing duplicated
   always @* if (live && accept) assert (!owed_reg[accept_ctx]);
   always @* if (live && push) assert (owed_reg[push_ctx]);
-  always @* if (live && push) assert (u_dut.u_engine.cq_room);
+  always @* if (live && push) assert (u_dut.u_engine.u_act.cq_room);
   always @* if (!init) assert ((owed_reg & ~alloc) == '0);
 
 endmodule
