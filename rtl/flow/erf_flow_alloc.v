@@ -106,15 +106,44 @@ module erf_flow_alloc (
   end
 
   // head of the request order
-  wire head_pending = pending_reg[head_ctx];
-  wire head_two = two_reg[head_ctx];
+  wire head_pending;
+  wire head_two;
+  wire req_queued;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_head_pending (
+      .index (head_ctx),
+      .fields(pending_reg),
+      .field (head_pending)
+  );
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_head_two (
+      .index (head_ctx),
+      .fields(two_reg),
+      .field (head_two)
+  );
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_req_queued (
+      .index (req_ctx),
+      .fields(queued_reg),
+      .field (req_queued)
+  );
+
   wire head_released = release_valid && (release_ctx == head_ctx);
   wire enough = head_two ? second_found : first_found;
   wire grant_fire = order_valid && head_pending && !head_released && enough && slot_ready;
   wire skip_fire = order_valid && !head_pending;
   wire order_pop = grant_fire || skip_fire;
   wire new_req = req_valid && !req_keep;
-  wire order_push = new_req && (!queued_reg[req_ctx] || (order_pop && (head_ctx == req_ctx)));
+  wire order_push = new_req && (!req_queued || (order_pop && (head_ctx == req_ctx)));
 
   // kept buffers
   // A waiting context's own buffers only get quieter, because none of its reads or decodes is outstanding, so the
@@ -153,7 +182,20 @@ module erf_flow_alloc (
   );
 
   wire [CTX_W-1:0] slot_ctx = grant_fire ? head_ctx : keep_ctx;
-  wire [G-1:0] slot_gen = grant_fire ? gen_reg[head_ctx] : gen_reg[keep_ctx];
+  reg [G-1:0] head_gen;
+  reg [G-1:0] keep_gen;
+  integer entry;
+
+  always @* begin
+    head_gen = {G{1'b0}};
+    keep_gen = {G{1'b0}};
+    for (entry = 0; entry < CONTEXTS; entry = entry + 1) begin
+      head_gen = head_gen | ({G{head_ctx == entry[CTX_W-1:0]}} & gen_reg[entry]);
+      keep_gen = keep_gen | ({G{keep_ctx == entry[CTX_W-1:0]}} & gen_reg[entry]);
+    end
+  end
+
+  wire [G-1:0] slot_gen = grant_fire ? head_gen : keep_gen;
   wire slot_two = grant_fire && head_two;
 
   // request order

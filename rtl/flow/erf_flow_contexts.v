@@ -150,8 +150,12 @@ module erf_flow_contexts (
       for (c = 0; c < CONTEXTS; c = c + 1) begin
         gen_reg[c] <= {G{1'b0}};
       end
-    end else if (act_valid && act_gen_inc) begin
-      gen_reg[act_ctx] <= gen_reg[act_ctx] + 1'b1;
+    end else begin
+      for (c = 0; c < CONTEXTS; c = c + 1) begin
+        if (act_valid && act_gen_inc && (act_ctx == c[CTX_W-1:0])) begin
+          gen_reg[c] <= gen_reg[c] + 1'b1;
+        end
+      end
     end
   end
 

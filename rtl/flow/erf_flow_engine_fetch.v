@@ -221,14 +221,16 @@ module erf_flow_engine_fetch (
     end
   end
 
-  wire [`ERF_BUDGET_W-1:0] used_of[0:CONTEXTS-1];
+  wire [`ERF_BUDGET_W-1:0] p2_used;
 
-  generate
-    genvar k;
-    for (k = 0; k < CONTEXTS; k = k + 1) begin : g_used
-      assign used_of[k] = reads_used[k*`ERF_BUDGET_W+:`ERF_BUDGET_W];
-    end
-  endgenerate
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(`ERF_BUDGET_W)
+  ) u_p2_used (
+      .index (p2_ctx),
+      .fields(reads_used),
+      .field (p2_used)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -246,7 +248,7 @@ module erf_flow_engine_fetch (
     p3_step_ok <= step_low_ok && step_high_ok;
     p3_oset <= oset_data;
     p3_retry <= retry_rd_data;
-    p3_used <= used_of[p2_ctx];
+    p3_used <= p2_used;
     p3_plan_extend <= plan_extend;
     p3_plan_count <= plan_count;
     p3_plan_full <= plan_full;

@@ -463,9 +463,11 @@ module erf_flow_select (
   wire [CTX_W-1:0] head_ctx[0:SOURCES-1];
   wire [G-1:0] head_gen[0:SOURCES-1];
   wire [SOURCES-1:0] head_valid;
+  wire [G-1:0] head_current_gen[0:SOURCES-1];
+  wire [SOURCES-1:0] head_locked;
 
   assign head_ctx[SRC_JOB] = job_ctx;
-  assign head_gen[SRC_JOB] = gen_of[job_ctx];
+  assign head_gen[SRC_JOB] = head_current_gen[SRC_JOB];
   assign head_ctx[SRC_GRANT] = grant_ctx;
   assign head_gen[SRC_GRANT] = grant_gen;
   assign head_ctx[SRC_RD] = rd_head[RD_W-1-:CTX_W];
@@ -500,6 +502,30 @@ module erf_flow_select (
     job_valid
   };
 
+  // generation and lock of each head's context
+  generate
+    genvar h;
+    for (h = 0; h < SOURCES; h = h + 1) begin : g_head
+      erf_ctx_sel #(
+          .COUNT(CONTEXTS),
+          .WIDTH(G)
+      ) u_gen (
+          .index (head_ctx[h]),
+          .fields(ctx_gen),
+          .field (head_current_gen[h])
+      );
+
+      erf_ctx_sel #(
+          .COUNT(CONTEXTS),
+          .WIDTH(1)
+      ) u_lock (
+          .index (head_ctx[h]),
+          .fields(lock_reg),
+          .field (head_locked[h])
+      );
+    end
+  endgenerate
+
   // decode result fields
   wire [DD_W-CG-1:0] dd_fields = dq_head[DD_W-CG-1:0];
   wire head_converged = dd_fields[DD_W-CG-1];
@@ -514,8 +540,8 @@ module erf_flow_select (
 
   always @* begin
     for (s = 0; s < SOURCES; s = s + 1) begin
-      stale[s] = (head_gen[s] != gen_of[head_ctx[s]]);
-      eligible[s] = head_valid[s] && !stale[s] && !lock_reg[head_ctx[s]];
+      stale[s] = (head_gen[s] != head_current_gen[s]);
+      eligible[s] = head_valid[s] && !stale[s] && !head_locked[s];
       drop[s] = head_valid[s] && stale[s];
     end
     if (head_valid[SRC_DD] && stale[SRC_DD] && head_holds_slot) begin

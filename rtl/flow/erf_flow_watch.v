@@ -97,8 +97,18 @@ module erf_flow_watch (
       .field (current_gen)
   );
 
-  wire commit_allowed = ctx_live[commit_ctx_reg] && write_pending[commit_ctx_reg] && !kill_reg[commit_ctx_reg] &&
-      !deadline_hit[commit_ctx_reg] && !abort_hit[commit_ctx_reg] && (commit_gen_reg == current_gen);
+  wire commit_clear;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_commit_clear (
+      .index (commit_ctx_reg),
+      .fields(ctx_live & write_pending & ~kill_reg & ~deadline_hit & ~abort_hit),
+      .field (commit_clear)
+  );
+
+  wire commit_allowed = commit_clear && (commit_gen_reg == current_gen);
 
   assign commit_ack = commit_req_reg;
   assign commit_ok  = commit_req_reg && commit_allowed;

@@ -172,6 +172,7 @@ module erf_read_issue (
   integer n;
   integer f;
   integer s;
+  integer entry;
 
   // pending read groups, one per context
   reg [CONTEXTS-1:0] pend_valid_reg;
@@ -258,11 +259,79 @@ module erf_read_issue (
   reg [CTX_W-1:0] sel_ctx_reg;
   reg [TAG_W-1:0] sel_tag_reg;
   wire sel_issue = sel_valid_reg && !sel_cut_reg;
-  wire [1:0] sel_series = pend_series_reg[sel_ctx_reg];
-  wire [CHAN_W-1:0] sel_chan = pend_chan_reg[sel_ctx_reg];
+
+  // group fields of the selected context
+  reg [GEN_W-1:0] sel_gen;
+  reg [INDEX_W-1:0] sel_next;
+  reg sel_kind;
+  reg [2:0] sel_level;
+  reg [1:0] sel_series;
+  reg [7:0] sel_delta;
+  reg [`ERF_OFFSETS_W-1:0] sel_offsets;
+  reg [`ERF_BUF_W-1:0] sel_buf;
+  reg [`ERF_FOLD_W-1:0] sel_fold;
+  reg sel_own_page;
+  reg [CHAN_W-1:0] sel_chan;
+  reg [`ERF_DIE_W-1:0] sel_die;
+  reg [`ERF_PLANE_W-1:0] sel_plane;
+  reg [`ERF_PTYPE_W-1:0] sel_ptype;
+  reg [`ERF_BLOCK_W-1:0] sel_block;
+  reg [`ERF_WL_W-1:0] sel_wl;
+  reg [CHAN_W-1:0] sel_chan1;
+  reg [`ERF_DIE_W-1:0] sel_die1;
+  reg [`ERF_OFFSETS_W-1:0] sel_offsets1;
+  reg [`ERF_BUF_W-1:0] sel_buf1;
+  reg sel_hit;
+
+  always @* begin
+    sel_gen = {GEN_W{1'b0}};
+    sel_next = {INDEX_W{1'b0}};
+    sel_kind = 1'b0;
+    sel_level = 3'd0;
+    sel_series = 2'd0;
+    sel_delta = 8'd0;
+    sel_offsets = {`ERF_OFFSETS_W{1'b0}};
+    sel_buf = {`ERF_BUF_W{1'b0}};
+    sel_fold = {`ERF_FOLD_W{1'b0}};
+    sel_own_page = 1'b0;
+    sel_chan = {CHAN_W{1'b0}};
+    sel_die = {`ERF_DIE_W{1'b0}};
+    sel_plane = {`ERF_PLANE_W{1'b0}};
+    sel_ptype = {`ERF_PTYPE_W{1'b0}};
+    sel_block = {`ERF_BLOCK_W{1'b0}};
+    sel_wl = {`ERF_WL_W{1'b0}};
+    sel_chan1 = {CHAN_W{1'b0}};
+    sel_die1 = {`ERF_DIE_W{1'b0}};
+    sel_offsets1 = {`ERF_OFFSETS_W{1'b0}};
+    sel_buf1 = {`ERF_BUF_W{1'b0}};
+    for (entry = 0; entry < CONTEXTS; entry = entry + 1) begin
+      sel_hit = (sel_ctx_reg == entry[CTX_W-1:0]);
+      sel_gen = sel_gen | ({GEN_W{sel_hit}} & pend_gen_reg[entry]);
+      sel_next = sel_next | ({INDEX_W{sel_hit}} & pend_next_reg[entry]);
+      sel_kind = sel_kind | (sel_hit & pend_kind_reg[entry]);
+      sel_level = sel_level | ({3{sel_hit}} & pend_level_reg[entry]);
+      sel_series = sel_series | ({2{sel_hit}} & pend_series_reg[entry]);
+      sel_delta = sel_delta | ({8{sel_hit}} & pend_delta_reg[entry]);
+      sel_offsets = sel_offsets | ({`ERF_OFFSETS_W{sel_hit}} & pend_offsets_reg[entry]);
+      sel_buf = sel_buf | ({`ERF_BUF_W{sel_hit}} & pend_buf_reg[entry]);
+      sel_fold = sel_fold | ({`ERF_FOLD_W{sel_hit}} & pend_fold_reg[entry]);
+      sel_own_page = sel_own_page | (sel_hit & pend_own_page_reg[entry]);
+      sel_chan = sel_chan | ({CHAN_W{sel_hit}} & pend_chan_reg[entry]);
+      sel_die = sel_die | ({`ERF_DIE_W{sel_hit}} & pend_die_reg[entry]);
+      sel_plane = sel_plane | ({`ERF_PLANE_W{sel_hit}} & pend_plane_reg[entry]);
+      sel_ptype = sel_ptype | ({`ERF_PTYPE_W{sel_hit}} & pend_ptype_reg[entry]);
+      sel_block = sel_block | ({`ERF_BLOCK_W{sel_hit}} & pend_block_reg[entry]);
+      sel_wl = sel_wl | ({`ERF_WL_W{sel_hit}} & pend_wl_reg[entry]);
+      sel_chan1 = sel_chan1 | ({CHAN_W{sel_hit}} & pend_chan1_reg[entry]);
+      sel_die1 = sel_die1 | ({`ERF_DIE_W{sel_hit}} & pend_die1_reg[entry]);
+      sel_offsets1 = sel_offsets1 | ({`ERF_OFFSETS_W{sel_hit}} & pend_offsets1_reg[entry]);
+      sel_buf1 = sel_buf1 | ({`ERF_BUF_W{sel_hit}} & pend_buf1_reg[entry]);
+    end
+  end
+
   // The grant advanced the group's index, and no new group reaches a context in its grant cycle, so the read's
   // index is one below the stored one. This keeps the index read off the arbitration path.
-  wire [INDEX_W-1:0] sel_index = pend_next_reg[sel_ctx_reg] - 1'b1;
+  wire [INDEX_W-1:0] sel_index = sel_next - 1'b1;
 
   // descriptor fields, two cycles after the grant
   reg build_valid_reg;
@@ -422,10 +491,10 @@ module erf_read_issue (
 
   always @(posedge clk) begin
     if (pair_shift) begin
-      pend_chan_reg[sel_ctx_reg] <= pend_chan1_reg[sel_ctx_reg];
-      pend_die_reg[sel_ctx_reg] <= pend_die1_reg[sel_ctx_reg];
-      pend_offsets_reg[sel_ctx_reg] <= pend_offsets1_reg[sel_ctx_reg];
-      pend_buf_reg[sel_ctx_reg] <= pend_buf1_reg[sel_ctx_reg];
+      pend_chan_reg[sel_ctx_reg] <= sel_chan1;
+      pend_die_reg[sel_ctx_reg] <= sel_die1;
+      pend_offsets_reg[sel_ctx_reg] <= sel_offsets1;
+      pend_buf_reg[sel_ctx_reg] <= sel_buf1;
     end
     if (rg_valid) begin
       pend_chan1_reg[rg_ctx] <= rg_chan1;
@@ -528,12 +597,12 @@ module erf_read_issue (
   always @(posedge clk) begin
     if (sel_issue) begin
       tag_ctx_reg[sel_tag_reg] <= sel_ctx_reg;
-      tag_gen_reg[sel_tag_reg] <= pend_gen_reg[sel_ctx_reg];
-      tag_buf_reg[sel_tag_reg] <= pend_buf_reg[sel_ctx_reg];
-      tag_kind_reg[sel_tag_reg] <= pend_kind_reg[sel_ctx_reg];
-      tag_fold_reg[sel_tag_reg] <= pend_fold_reg[sel_ctx_reg];
+      tag_gen_reg[sel_tag_reg] <= sel_gen;
+      tag_buf_reg[sel_tag_reg] <= sel_buf;
+      tag_kind_reg[sel_tag_reg] <= sel_kind;
+      tag_fold_reg[sel_tag_reg] <= sel_fold;
       tag_index_reg[sel_tag_reg] <= sel_index;
-      tag_own_page_reg[sel_tag_reg] <= pend_own_page_reg[sel_ctx_reg];
+      tag_own_page_reg[sel_tag_reg] <= sel_own_page;
       tag_chan_reg[sel_tag_reg] <= sel_chan;
     end
   end
@@ -618,17 +687,17 @@ module erf_read_issue (
   always @(posedge clk) begin
     if (sel_issue) begin
       build_tag_reg <= sel_tag_reg;
-      build_kind_reg <= pend_kind_reg[sel_ctx_reg];
-      build_level_reg <= pend_level_reg[sel_ctx_reg];
+      build_kind_reg <= sel_kind;
+      build_level_reg <= sel_level;
       build_chan_reg <= sel_chan;
-      build_die_reg <= pend_die_reg[sel_ctx_reg];
-      build_plane_reg <= pend_plane_reg[sel_ctx_reg];
-      build_ptype_reg <= pend_ptype_reg[sel_ctx_reg];
-      build_block_reg <= pend_block_reg[sel_ctx_reg];
-      build_wl_reg <= pend_wl_reg[sel_ctx_reg];
-      build_center_reg <= pend_offsets_reg[sel_ctx_reg];
-      build_delta_reg <= pend_delta_reg[sel_ctx_reg];
-      build_series_reg <= pend_series_reg[sel_ctx_reg];
+      build_die_reg <= sel_die;
+      build_plane_reg <= sel_plane;
+      build_ptype_reg <= sel_ptype;
+      build_block_reg <= sel_block;
+      build_wl_reg <= sel_wl;
+      build_center_reg <= sel_offsets;
+      build_delta_reg <= sel_delta;
+      build_series_reg <= sel_series;
       build_index_reg <= sel_index[3:0];
     end
   end
@@ -663,7 +732,7 @@ module erf_read_issue (
   always @(posedge clk) begin
     if (sel_valid_reg && sel_cut_reg) begin
       budget_cut_ctx <= sel_ctx_reg;
-      budget_cut_gen <= pend_gen_reg[sel_ctx_reg];
+      budget_cut_gen <= sel_gen;
     end
   end
 
