@@ -229,6 +229,13 @@ the unit.
      - 216
      - This path came up once the row read was fixed. A free accumulator loads the wait queue's head in every cycle,
        so the grant sets only the owned bits and no longer reaches about 150 register enables.
+   * - ``u_raid`` wait queue read pointer through the head's staleness to the queue count
+     - -348
+     - 170
+     - The wait queue became one entry per context, and the pop then waited for the FIFO read, the decode of the
+       head context and the staleness pick. Each context now keeps its place in the queue in a register, and the
+       head is a one-hot register decoded from those places, so the staleness of the head is an AND-OR of flops
+       and the generation compare. The FIFO still holds the order. Both figures are from full runs.
    * - ``u_flow`` job deadline field to a context deadline in ``erf_flow_watch``
      -
      -

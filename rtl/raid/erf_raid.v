@@ -360,6 +360,8 @@ module erf_raid #(
   // A context keeps one waiting entry. A repeat request from a context that is still queued rewrites its entry in
   // place and keeps its place in the order, because a stale entry left behind a blocked head would fill the queue.
   reg [CONTEXTS-1:0] queued_reg;
+  reg [CONTEXTS-1:0] at_head_reg;
+  reg [CTX_W-1:0] rank_reg[0:CONTEXTS-1];
   reg [CONTEXTS*G-1:0] wait_gen_reg;
   reg [CONTEXTS*INFO_W-1:0] wait_info_reg;
 
@@ -381,7 +383,8 @@ module erf_raid #(
 
   // A head whose context asks again in this cycle is neither granted nor dropped. It stays at the head with the new
   // request written over it, so a full queue never takes a push and a pop of one context at once.
-  wire head_repeat = d_wait && (d_ctx == head_ctx);
+  wire d_at_head;
+  wire head_repeat = d_wait && d_at_head;
   wire order_push = d_wait && !d_queued;
 
   erf_fifo #(
@@ -406,12 +409,51 @@ module erf_raid #(
       for (m = 0; m < CONTEXTS; m = m + 1) begin
         if (order_push && (d_ctx == m[CTX_W-1:0])) begin
           queued_reg[m] <= 1'b1;
-        end else if (wait_pop && (head_ctx == m[CTX_W-1:0])) begin
+        end else if (wait_pop && at_head_reg[m]) begin
           queued_reg[m] <= 1'b0;
         end
       end
     end
   end
+
+  // queue position of every context, 0 at the head
+  // The head is kept as a one-hot register beside the FIFO, so a pop never waits for the FIFO read and the
+  // context decode. A pushed context takes the place behind the last entry left after this cycle's pop.
+  localparam [CTX_W-1:0] RANK_NEXT = 1;
+  localparam [$clog2(CONTEXTS+1)-1:0] ONE_WAITING = 1;
+
+  wire [CTX_W-1:0] rank_last = wait_count[CTX_W-1:0];
+  wire [CTX_W-1:0] rank_last_popped = rank_last - 1'b1;
+  wire head_after_pop = (wait_count == ONE_WAITING);
+  wire head_when_empty = !wait_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      at_head_reg <= {CONTEXTS{1'b0}};
+      for (m = 0; m < CONTEXTS; m = m + 1) begin
+        rank_reg[m] <= {CTX_W{1'b0}};
+      end
+    end else begin
+      for (m = 0; m < CONTEXTS; m = m + 1) begin
+        if (order_push && (d_ctx == m[CTX_W-1:0])) begin
+          rank_reg[m] <= wait_pop ? rank_last_popped : rank_last;
+          at_head_reg[m] <= wait_pop ? head_after_pop : head_when_empty;
+        end else if (wait_pop) begin
+          rank_reg[m] <= rank_reg[m] - 1'b1;
+          at_head_reg[m] <= queued_reg[m] && !at_head_reg[m] && (rank_reg[m] == RANK_NEXT);
+        end
+      end
+    end
+  end
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_d_at_head (
+      .index (d_ctx),
+      .fields(at_head_reg),
+      .field (d_at_head)
+  );
 
   always @(posedge clk) begin
     for (m = 0; m < CONTEXTS; m = m + 1) begin
@@ -460,14 +502,7 @@ module erf_raid #(
     end
   end
 
-  erf_ctx_sel #(
-      .COUNT(CONTEXTS),
-      .WIDTH(1)
-  ) u_head_stale (
-      .index (head_ctx),
-      .fields(wait_stale),
-      .field (head_stale)
-  );
+  assign head_stale = |(at_head_reg & wait_stale);
 
   wire free_any = !(&owned_reg);
   wire free_acc = owned_reg[0];
@@ -650,6 +685,6 @@ module erf_raid #(
 
   // The wait queue holds at most one entry per context, so its room is watched by the bound checker only.
   wire unused_wait;
-  assign unused_wait = &{1'b0, wait_room, wait_count};
+  assign unused_wait = &{1'b0, wait_room};
 
 endmodule
