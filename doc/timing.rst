@@ -16,14 +16,14 @@ After a run of ``make synth``, ``make timing-doc`` rewrites the results and the 
 that run's reports and from the SDC, so every figure in them comes from one run. The paths we fixed are kept by hand.
 
 .. begin generated part
+.. Written by syn/timing_doc.py (make timing-doc) from one synthesis run and syn/erf.sdc. Edit the script, not
+.. this part.
 
 Results
 -------
 
-Measured by ``make synth`` with the RTL of all units as it stood when the long paths below were fixed. The flow
-sequencer and calibration were still changing at that point, so their rows will move. The rows of the read issuer and
-the statistics unit come from a later run, made after their own paths were fixed, and the row of the flow sequencer
-from a run made after its event selection was fixed. The totals include neither.
+Measured by one run of ``make synth`` (CIRC 256, CONTEXTS 32, SOFT_BITS 3, STRIPE_MAX 31). Each row is one unit instance
+of ``erf_top``, and the slack is that of its worst endpoint with ideal clocks and wires by fan-out.
 
 .. list-table::
    :header-rows: 1
@@ -34,103 +34,131 @@ from a run made after its event selection was fixed. The totals include neither.
      - area (um\ :sup:`2`)
      - RAM macros
      - worst slack (ps)
-     - worst path
+     - worst endpoint
    * - ``u_axi``
      - ``erf_axi_wr``
      - 2,757
      - 406
      - 0
-     - 417
-     - abort tag register to the write address
+     - 240
+     - ``u_axi/awaddr_reg[0]$_SDFFE_PP0P_/D``
    * - ``u_cal``
      - ``erf_thr_cal``
-     - 19,659
-     - 3,341
+     - 19,654
+     - 3,342
      - 6
-     - 304
-     - sweep word to the fit histogram
+     - 190
+     - ``u_cal/u_llr.count_zeros_reg[16]$_DFF_P_/D``
    * - ``u_cpl``
      - ``erf_cpl``
-     - 2,066
-     - 676
+     - 2,052
+     - 674
      - 6
-     - 115
-     - head record to the latency subtract
+     - 160
+     - ``u_cpl/latency_reg[31]$_SDFFE_PP0P_/D``
    * - ``u_dec``
      - ``erf_ldpc_dec``
-     - 205,156
-     - 71,120
-     - 225
-     - 116
-     - code-table request to the pass-2 table read
+     - 230,049
+     - 77,994
+     - 237
+     - 163
+     - ``u_dec/u_q_ram.g_macros.read_row_reg$_DFFE_PP_/D``
    * - ``u_flow``
      - ``erf_flow_seq``
-     - 112,843
-     - 20,001
+     - 114,692
+     - 20,147
      - 22
-     - -125
-     - job deadline field to a context deadline in ``erf_flow_watch``
+     - -155
+     - ``u_flow/u_select.g_queue[5].u_fifo.count_reg[5]$_SDFF_PP0_/D``
    * - ``u_intake``
      - ``erf_intake``
-     - 2,581
-     - 389
+     - 2,600
+     - 390
      - 0
-     - 800
-     - packet context to the class register
+     - 894
+     - ``u_intake/s2_gen_reg[0]$_DFFE_PP_/D``
    * - ``u_issue``
      - ``erf_read_issue``
-     - 26,479
-     - 3,812
+     - 31,971
+     - 4,654
      - 0
-     - 116
-     - channel counters to the outstanding count of a context
+     - -162
+     - ``u_issue/u_arb.mask_reg[14]$_SDFFE_PP1P_/D``
    * - ``u_llr``
      - ``erf_llr_map``
-     - 72,629
-     - 15,115
+     - 71,321
+     - 15,006
      - 2
-     - 291
-     - bin buffer to the cell tally
+     - 479
+     - ``u_llr/tally_cells_reg[29][13]$_DFFE_PP_/D``
    * - ``u_obuf``
      - ``erf_obuf``
-     - 6,114
-     - 3,684
+     - 6,292
+     - 3,706
      - 8
-     - 1,027
-     - decoder state to the column index
+     - 973
+     - ``u_obuf/slot_state_reg[0][1]$_SDFF_PP0_/D``
+   * - ``u_raid``
+     - ``erf_raid``
+     - 58,050
+     - 13,839
+     - 16
+     - 386
+     - ``u_raid/rank_reg[26][0]$_SDFFE_PP0P_/D``
    * - ``u_regs``
      - ``erf_regs``
-     - 1,354
-     - 188
+     - 1,433
+     - 197
      - 0
-     - 511
-     - APB address to a capability register
+     - 545
+     - ``u_regs/cap_reg[2][0]$_SDFFE_PP0P_/D``
    * - ``u_soft``
      - ``erf_soft_asm``
-     - 21,013
-     - 36,089
+     - 21,902
+     - 36,130
      - 12
-     - 737
-     - context register to a soft buffer address
+     - 684
+     - ``u_soft/g_buffer[3].u_ram.g_macros.g_row[0].g_col[0].u_tile.g_fakeram7_256x256.u_macro/addr_in[5]``
    * - ``u_stats``
      - ``erf_stats``
-     - 7,427
-     - 1,018
+     - 7,207
+     - 1,014
      - 0
-     - 155
-     - decoder iteration count to its step subtract
+     - 140
+     - ``u_stats/stall_step_reg[30]$_SDFF_PP0_/D``
+   * - (top)
+     - ``erf_top``
+     - 108
+     - 8
+     - 0
+     - -
+     -
    * - total
      -
-     - 462,446
-     - 153,133
-     - 279
+     - 570,088
+     - 177,505
+     - 309
      - -162
-     -
+     - ``u_issue/u_arb.mask_reg[14]$_SDFFE_PP1P_/D``
 
-The 279 macros are 129 ``fakeregfile_128x64``, 107 ``fakeregfile_32x46``, 14 ``fakeram7_256x256``, 12
-``fakeram_32x46``, 9 ``fakeram_64x20`` and 8 ``fakeram7_128x64``. The design holds 104,709 registers. The layout
-estimate meets the 2,222 ps clock with 9 ps to spare, and the latest path it sees runs from the step engine's
-command register into the read issuer's context selection.
+The RAM macros are 24 fakeram7_128x64, 14 fakeram7_256x256, 12 fakeram_32x46, 9 fakeram_64x20, 141 fakeregfile_128x64,
+109 fakeregfile_32x46. The design holds 128,689 registers. The layout estimate meets the 2,222 ps clock by 3 ps, and its
+latest path runs from ``u_flow/u_engine.u_act.p4_ctx[1]$_DFF_P_/QN`` to ``u_issue/inflight_reg[6][6]$_SDFF_PP0_/D``.
+With ideal clocks and wires by fan-out, before any repair, the worst slack is -162 ps and the total negative slack
+-24,549 ps.
+
+Timing exceptions
+-----------------
+
+These are all the exceptions in ``syn/erf.sdc``, each with the reason written beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - exception
+     - reason
+   * - ``set_false_path -from $reset_ports``
+     - rst and rst_por are synchronous and reach the data pins of most registers over one net each, which stays unbuffered until placement buffers it. Before placement we time data pins only, so the paths from these two ports are cut, to keep synthesis from sizing logic against an unbuffered net. Layout takes the cut back before clock tree synthesis (syn/time_resets.tcl), once the reset trees exist, and times the resets like any other input from then on.
 
 .. end generated part
 
@@ -237,17 +265,18 @@ the unit.
        head is a one-hot register decoded from those places, so the staleness of the head is an AND-OR of flops
        and the generation compare. The FIFO still holds the order. Both figures are from full runs.
    * - ``u_flow`` job deadline field to a context deadline in ``erf_flow_watch``
-     -
-     -
+     - -125
+     - 1,303
      - The intake registers the whole sum, and the context's deadline register loads it one cycle after acceptance.
        For that one cycle the context compares the registered sum with the counter in place of its own register,
        so the timeout cycle is unchanged. The earlier split of the sum into halves is gone, because synthesis had
        merged the halves back into one ripple chain.
    * - ``u_flow`` ``s_job_tvalid`` to the free context pick in ``erf_flow_intake``
-     -
-     -
-     - The lowest free context is found both with and without this cycle's acceptance, and the accepted beat only
-       chooses between the two, so the job handshake no longer runs through the priority encoder.
+     - not measured
+     - not measured
+     - This path had not failed yet and was taken off the handshake while the deadline was fixed. The lowest free
+       context is found both with and without this cycle's acceptance, and the accepted beat only chooses between the
+       two, so the job handshake no longer runs through the priority encoder.
 
 The counter copies equal ``cycle_count`` in every cycle after reset, because both are reset together and the
 counter advances once a clock. A job cut short by ``TLAST`` on beat 1 now gets no deadline, as one cut short on beat 0
@@ -272,8 +301,10 @@ and the decoder's address path fails again.
 Paths that still miss
 ---------------------
 
-These fail only in the ideal timing. They lie in units whose RTL was being changed while we measured, so we left
-them to their owners. The best slack is the best seen over the runs made for these fixes.
+These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 3 ps. The slack is
+that of the run in the results above. The best slack is the best seen over the runs made while fixing these paths.
+Figures of one path move by up to about 150 ps between runs whose RTL differs only in other units, so a single run
+decides little.
 
 .. list-table::
    :header-rows: 1
@@ -282,24 +313,29 @@ them to their owners. The best slack is the best seen over the runs made for the
      - slack (ps)
      - best slack (ps)
      - file
-   * - free tag register of the read issuer (``u_issue``)
-     - -88
-     - -88
+   * - intake packet context through the stop on an abnormal response to the arbiter mask (``u_issue``)
+     - -162
+     - -162
      - ``rtl/io/erf_read_issue.v``
-   * - event queue head through the source arbiter to a queue FIFO write (``u_flow``)
-     - -62
-     - -62
+   * - event queue head through the source arbiter to another queue's FIFO count (``u_flow``)
+     - -155
+     - -7
      - ``rtl/flow/erf_flow_select.v``
-   * - engine stage 4 or soft-buffer state to the count of the allocator's request order (``u_flow``)
-     - -137
+   * - engine stage 4 or soft-buffer state to the allocator's request order and grant queue (``u_flow``)
+     - not among the three worst of ``u_flow``
      - 51
      - ``rtl/flow/erf_flow_alloc.v``
 
-The free tag path first showed up in the full run made before the deadline fix, whose layout estimate was met with 16
-ps to spare.
+The issuer path is new. It came with the stop that keeps a context from spending the credit of a response that ended
+short, long or failed (``tag_release_abnormal``), which the intake raises in the same cycle as the tag release, and
+it has not been worked on yet. Registering the stop would let one more read out, so the fix is to hold the credit of
+an abnormal end for one cycle instead.
 
-The two flow rows come from the last full run, made after the deadline and free context fixes, whose layout estimate
-was met with 0 ps to spare. Before those fixes the two paths were hidden behind the three deadline endpoints, which are
-all that a full run reports per unit, and the event selection path stood at -92 ps. That path runs from a queue head
-through the generation and lock checks and the source arbiter into the bypass that decides whether an arriving event
-is written to its FIFO. Closing it means taking the pop off the FIFO write without adding a cycle to any event.
+The event selection path runs from a queue head through the generation and lock checks and the source arbiter into
+the bypass that decides whether an arriving event is written to its FIFO. Two attempts were made on it: registering
+the queue heads (kept, listed above) and deciding the FIFO write ahead of the selection (reverted, because synthesis
+did not confirm the gain, -7 ps in one run and -148 ps in another). Closing it means taking the pop off the FIFO write
+without adding a cycle to any event.
+
+The allocator path showed -137 ps and -212 ps in the two full runs before the last one, from engine stage 4 or the soft
+assembler's buffer state to the count of the request order and the grant queue's storage.

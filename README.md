@@ -102,12 +102,14 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
 | latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
-| full-size synthesis, ASAP7 slow corner | 543,315 cells, 170,349 um2, 297 RAM macros | | `make synth` |
-| clock, layout estimate of synthesis | 450 MHz met by 16 ps | 450 MHz | `make synth` |
-| clock, ideal wires before repair | worst endpoint -125 ps (deadline register) | no negative slack | `make synth` |
+| full-size synthesis, ASAP7 slow corner | 570,088 cells, 177,505 um2, 309 RAM macros | | `make synth` |
+| clock, layout estimate of synthesis | 450 MHz met by 3 ps | 450 MHz | `make synth` |
+| clock, ideal wires before repair | worst endpoint -162 ps (read issuer arbiter mask), flow sequencer -155 ps | no negative slack (missed) | `make synth` |
 | place and route at CIRC 64, unit by unit | 11 of 13 units signed off at both corners; the decoder and the flow sequencer leave 2,603 and 919 router DRC violations | every net routed, no DRC violation, no negative slack | `make pnr` |
 | routed netlists proved equal to the RTL | 12 of 13 units (the flow sequencer's netlist still has its DRC violations, and the decoder wrote none) | every unit | `make pnr` |
 | synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
-other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31.
+other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The three rows of `make pnr` were
+measured on the RTL before the 9-bit decoder arithmetic, the flow splits and the latest timing fixes, and have not been repeated
+on it.
