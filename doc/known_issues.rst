@@ -45,11 +45,13 @@ Targets and sign-off
      - 2.65 ps in ``erf_thr_cal``, 3.59 ps in ``erf_cpl``, 3.89 ps in ``erf_raid`` (``make pnr``)
      - Met, but thin.
    * - Timing at 450 MHz with ideal wires (``make synth``)
-     - see ``doc/timing.rst`` for the figures of the last run
-     - The flow sequencer's allocator request-order count and its event-queue head into another queue's FIFO write,
-       and the read issuer's outstanding-read counter, miss in some runs. Two attempts were made on each unit's
-       paths. The figures move by up to about 150 ps between runs of nearly identical RTL, so each row of
-       ``doc/timing.rst`` names the run it comes from.
+     - worst endpoint -162 ps, layout estimate met by 3 ps
+     - Missed. Two paths fail in the last full run: the read issuer's arbiter mask from the intake's packet context
+       through the stop on an abnormal response (-162 ps), which came with that stop and has not been worked on yet,
+       and the flow sequencer's event-queue head through the source arbiter into another queue's FIFO count (-155 ps,
+       best -7 ps), which had two attempts. The allocator's request-order path, also tried twice, showed -137 ps and
+       -212 ps in earlier runs. ``doc/timing.rst`` gives the run and the fixes tried. The figures move by up to about
+       150 ps between runs of nearly identical RTL.
 
 Failing checks
 --------------
@@ -101,6 +103,10 @@ Test and model weaknesses
        current member is being taken is shared by both accumulators. The sequencer's budget-cut event ends a job without
        checking its phase, so exactly-once depends on the issuer never cutting a group that carries the generation an
        ended job leaves behind. The output buffer's grant relies on the decoder asking only while it holds no slot.
+   * - RAID wait queue order
+     - The wait queue keeps each context's place in a register beside the FIFO that holds the order. The proofs check
+       the queue at its ports (room for every request, one entry per context), but no assertion checks that the places
+       agree with the FIFO's order.
    * - Equivalence of the engine split
      - The split decision stage was proved equal to the old single block, but a sequential proof of the whole engine
        did not finish. Every top-level test passed on it unchanged.
