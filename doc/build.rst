@@ -7,10 +7,8 @@ versions and which tool runs each step.
 
 Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
 mutants`` with one job per core, and every unit's mutants are part of it. The whole run is meant to take about half an
-hour on 8 cores. Before coverage joined, the other targets took about 4 minutes. From runs on a busy machine we expect
-about 7 more minutes for ``make coverage`` and about 5 in all for ``make mutants`` (see the coverage section below and
-``dv/mutants/mutants.rst``), so about a quarter of an hour. These two figures are estimates and were not measured with
-``-j8``.
+hour on 8 cores. One run of ``.ci/run`` on a fresh clone with an empty ``HOME`` took 21 minutes 26 seconds on 8 cores,
+while a two-job simulation ran beside it for its first 9 minutes.
 
 Targets
 -------
