@@ -120,7 +120,7 @@ ELAB_COMMON_TARGETS := elab-build-common elab-build-common-asap7
 ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 test_runs = $(foreach t,$(1),$(if $($(t)_SEEDS),$(foreach s,$($(t)_SEEDS),$(t)/$(s)),$(t)/none))
 
-POPPY_SIM = $(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $(addprefix +define+,$($(1)_DEFINES)) \
+POPPY_SIM = $(POPPY) sim $(addprefix -f ,$($(1)_FILES)) $($(1)_CSRC) $(addprefix +define+,$($(1)_DEFINES)) \
   $(addprefix -G,$($(1)_PARAMS)) $(addprefix +,$($(1)_PLUSARGS)) --top $($(1)_TOP) --seed $(2) \
   --two-state=random:$(2) --two-state-module $($(1)_DUT) --status $(BUILD)/test/$(1)/seed$(2).status
 
@@ -232,7 +232,7 @@ COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING),$(TOP_TESTS)) $(filter ldpc_dec%,
 VERILATOR_COV = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user --timescale 1ns/1ps \
   -Wno-fatal --x-assign unique --x-initial unique -j 2 --build-jobs 2
 
-# one build per testbench top, parameters, macros and memory build
+# one build per testbench top, parameters, macros and memory build, so tests that share these share their C files
 cov_key = $($(1)_TOP)$(subst $(space),,$(subst =,,$(addprefix -,$($(1)_PARAMS) $($(1)_DEFINES))))$(if $(filter $(ASAP7_LIST),$($(1)_FILES)),-asap7)
 COV_KEYS = $(sort $(foreach t,$(COVERAGE_TESTS),$(call cov_key,$(t))))
 cov_first = $(firstword $(foreach t,$(COVERAGE_TESTS),$(if $(filter $(1),$(call cov_key,$(t))),$(t))))
@@ -243,7 +243,8 @@ define cov_build_rule
 cov-build-$(1):
 	@mkdir -p $(COV_DIR)/$(1)
 	@cd $(ROOT) && status=0; $(VERILATOR_COV) --top-module $($(2)_TOP) $(addprefix -G,$($(2)_PARAMS)) \
-	  $(addprefix +define+,$($(2)_DEFINES)) $(addprefix -f ,$($(2)_FILES)) -Mdir $(COV_DIR)/$(1) -o sim \
+	  $(addprefix +define+,$($(2)_DEFINES)) $(addprefix -f ,$($(2)_FILES)) $(abspath $($(2)_CSRC)) \
+	  -Mdir $(COV_DIR)/$(1) -o sim \
 	  > $(COV_DIR)/$(1)/build.log 2>&1 || status=$$$$?; \
 	  if [ $$$$status -ne 0 ]; then tail -20 $(COV_DIR)/$(1)/build.log; echo "coverage: build $(1) FAILED"; exit 1; fi
 endef
@@ -433,5 +434,5 @@ pnr-gate-reset:
 
 # one top-level test, a hard retry case from job to completion
 pnr-gate-test: top-cases
-	$(call gate_run,test,-f dv/tb/erf_tb.f --top erf_tb_top $(addprefix -G,$(GATE_PARAMS)) --seed 1 \
+	$(call gate_run,test,-f dv/tb/erf_tb.f $(TOP_CSRC) --top erf_tb_top $(addprefix -G,$(GATE_PARAMS)) --seed 1 \
 	  +TEST=case +CASE_DIR=$(TOP_CASES)/$(GATE_CASE))
