@@ -14,8 +14,8 @@ MUTANT_UNITS ?= bus cal common flow io ldpc raid soft top
 MUTANT_JOBS ?= 4
 
 help:
-	@echo "make lint         lint every shipped build of erf_top and check the register header"
-	@echo "make lint-regs-header  check sw/erf_regs.h against the interface specification and erf_regs"
+	@echo "make lint         lint every shipped build of erf_top and compile the register header's checks"
+	@echo "make lint-regs-header  compile sw/erf_regs.h with its static checks and the register map test's C file"
 	@echo "make lint-common  lint the common blocks under their own top"
 	@echo "make elab         check erf_top for latches, loops, undriven and multiply driven nets"
 	@echo "make elab-common  the same for the common blocks"
@@ -37,13 +37,13 @@ help:
 lint: $(LINT_TARGETS) lint-regs-header
 	@echo "lint: all builds clean"
 
-# The header must agree with the specification and the register decode, and compile as C99.
+# The header must compile as C99 and pass its static checks. Its values are checked against the specification and
+# the design by the register map test.
 lint-regs-header:
 	@mkdir -p $(BUILD)/lint
-	@cd $(ROOT) && $(PYTHON) dv/check_regs_header.py --doc doc/interface.rst --rtl rtl/bus/erf_regs.v \
-	  --defines rtl/common/erf_defs.vh --header sw/erf_regs.h
 	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -Isw -c dv/check_regs_header.c \
 	  -o $(BUILD)/lint/check_regs_header.o
+	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -c $(TOP_CSRC) -o $(BUILD)/lint/erf_regs_header.o
 	@echo "lint: register header clean"
 
 lint-common: $(LINT_COMMON_TARGETS)

@@ -19,10 +19,10 @@ Targets
    * - target
      - what it checks
    * - ``make lint``
-     - Verilator and slang lint of ``erf_top`` in every shipped build (see below), and the register header check. Any
-       message fails the build.
+     - Verilator and slang lint of ``erf_top`` in every shipped build (see below), and the compile check of the
+       register header. Any message fails the build.
    * - ``make lint-regs-header``
-     - the register header check alone (see below)
+     - the compile check of the register header alone (see below)
    * - ``make lint-common``
      - the same lint of the common blocks under ``erf_common_top``, with flops and with ASAP7 macros
    * - ``make elab``
@@ -65,9 +65,9 @@ Targets
    * - ``make clean``
      - removes ``build/``
 
-Use ``make -j2 test`` or more jobs to run tests in parallel. ``dv/tests.mk`` lists 87 tests (15 unit and 72
-top-level), which make 135 runs with their seeds. Every run writes ``build/test/NAME/seedN.log`` and a one-line
-``seedN.result``, and ``make test`` ends with ``test: 136 passed, 0 failed``, the model's self-test being the 136th.
+Use ``make -j2 test`` or more jobs to run tests in parallel. ``dv/tests.mk`` lists 92 tests (16 unit and 76
+top-level), which make 143 runs with their seeds. Every run writes ``build/test/NAME/seedN.log`` and a one-line
+``seedN.result``, and ``make test`` ends with ``test: 144 passed, 0 failed``, the model's self-test being the 144th.
 Lint and elaboration logs are in ``build/lint`` and ``build/elab``.
 
 Builds
@@ -133,59 +133,22 @@ variables in ``dv/tests.mk``:
 
 Top-level tests go to ``TOP_TESTS`` in the same way, and ``make test`` fails while that list is empty. Optional
 variables are ``NAME_DEFINES`` (macros), ``NAME_PARAMS`` (parameters of the testbench top), ``NAME_PLUSARGS`` (without
-the ``+``) and ``NAME_TIMEOUT`` (seconds, 600 by default).
+the ``+``), ``NAME_CSRC`` (C files that the testbench calls through DPI-C, compiled by both simulators) and
+``NAME_TIMEOUT`` (seconds, 600 by default).
 
 Register header
 ---------------
 
-``sw/erf_regs.h`` is the block as firmware sees it, so ``make lint`` checks it against the interface specification
-and the register block. ``dv/check_regs_header.py`` reads the register, statistics and table-window tables of the
-specification, the register offsets, read decode, reset values and window decode of ``rtl/bus/erf_regs.v`` (with the
-window bases of ``rtl/common/erf_defs.vh``), and every ``#define`` of the header. It fails when a value differs
-between any two of them, when one of them lacks a register, counter, window or field that another has, and on any
-table line, field list, header line or RTL statement that it cannot read.
+``sw/erf_regs.h`` is the block as firmware sees it, and it is checked in two ways. ``make lint`` compiles
+``dv/check_regs_header.c`` and ``dv/tb/erf_regs_header.c`` with ``cc -std=c99 -Wall -Wextra -Werror``. The first
+includes the header and holds static assertions, worked out by hand from the specification, on one word address in
+every table window, a few register and counter offsets, two job beats and a few completion and step-word fields. A
+macro that compiles but computes a wrong value fails there.
 
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - compared
-   * - register offsets
-     - specification, ``ERF_REG_*`` and the ``REG_*`` word indexes of the RTL, arrays by base and stride
-   * - access
-     - an RO register must refuse writes in the RTL and any other must take them, and a WO one must read as 0
-   * - reset values
-     - specification, ``ERF_RESET_*`` (or ``ERF_ID_VALUE`` for the constant ``ID``) and the reset of what the RTL
-       reads back
-   * - fields
-     - the field lists of the specification against the header's masks, shifts and one-bit macros, the bits that
-       the RTL reads back, the ``ID`` localparams and the packing of ``CONFIG``
-   * - statistics
-     - specification against ``ERF_STAT_*``, and the statistics window routed to the statistics unit
-   * - table windows
-     - bases in the specification, ``ERF_WIN_*`` and the RTL defines, the RTL routing each base to a unit, and the
-       word fields of the code table and the stripe map
-   * - array lengths
-     - ``ERF_CHANNELS`` against the ``CAP`` registers of the RTL, and the lengths of ``STAT_LATENCY`` and the code
-       table against the specification
-
-A field macro is named after its register: ``ERF_CONFIG_CIRC_SHIFT`` and ``ERF_CONFIG_CIRC_MASK`` for a field of
-several bits, ``ERF_CTRL_ENABLE`` for one bit, ``ERF_QUARANTINE_MASK`` or ``ERF_ERR_ALL`` for all the fields of a
-register, and ``ERF_ID_MAJOR_VALUE`` for what a constant field reads. A field that the specification does not name is
-matched by its bits, and every word of the macro name (or its abbreviation) must appear in the field's description,
-so ``ERF_STATUS_BUSY_MASK`` matches "15:8 busy contexts". The bits of ``ERR_CAUSE`` and ``TABLE_VALID`` are the
-exceptions and use the prefixes ``ERF_ERR_`` and ``ERF_TABLE_``.
-
-Some things are not compared by the script. The reset values of ``STATUS`` and ``CYCLE`` come from other units,
-and ``CONFIG`` holds the build parameters. The statistics unit and the RAID unit
-decode the words inside their windows, so the RTL side of those offsets is not read. The word-address macros
-(``ERF_PROGRAM_WORD`` and the like) and the job, completion and step-word macros are left to the C check below.
-
-``dv/check_regs_header.c`` includes the header and is compiled with ``cc -std=c99 -Wall -Wextra -Werror``. Its static
-assertions hold one word address in every table window, a few register and counter offsets, two job beats and a few
-completion and step-word fields, each worked out by hand from the specification. A macro that compiles but computes
-a wrong address fails there. To show that the check can fail, one fault at a time was put into copies of the header
-(17 faults), the specification (4) and the register block (5), and every copy failed the script or the C check.
+The values themselves are checked by the top-level test ``top_register_map``, which reads them from the header through
+DPI-C, compares them with the specification typed into the test and walks every register, counter and table window
+over APB at the header's addresses. The section Register map of the top-level testbench document describes it, with
+the faults that were put into copies of the header to show that it fails on them.
 
 File lists
 ----------

@@ -105,8 +105,9 @@ Test and model weaknesses
      - A counter needs 2^32 events to saturate, which simulation cannot reach. The saturating add is checked by the bound
        checker on forced values only.
    * - Register header check
-     - ``make lint`` compares ``sw/erf_regs.h`` with the register decode and the interface document, but not the
-       reset values of ``STATUS`` and ``CYCLE``, which come from other units, and only the field packing of
-       ``CONFIG``, whose reset is the build parameters. Word-address macros and the job, completion and step-word
-       macros are checked at single points by static asserts in a C file, and the offsets inside the statistics and
-       stripe windows are compared with the document only.
+     - ``top_register_map`` checks only the header macros that its C file lists by name, so a macro added to the
+       header is unchecked until it is listed there too. The job and completion macros, the step-word fields other
+       than opcode, failure target, iteration limit and sweep step, and the outcome, reason, trace, LLR-table and
+       opcode numbers are checked at single points by static assertions in a C file, or not at all. The bus walk
+       reads ``STATUS`` only while the block is idle, checks the reset of ``CYCLE`` within 16 cycles, and writes
+       only the first and last word of each table window.

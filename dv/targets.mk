@@ -20,6 +20,7 @@ TARGET_PLUSARGS := REORDER MAX_CYCLES=240000000 CASE_CYCLES=80000000
 define target_test
 TARGET_TESTS += target_$(1)
 target_$(1)_FILES := $$(TOP_FILES)
+target_$(1)_CSRC := $$(TOP_CSRC)
 target_$(1)_TOP := erf_tb_top
 target_$(1)_DUT := erf_top
 target_$(1)_SEEDS := 1

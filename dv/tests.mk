@@ -9,6 +9,7 @@
 #   NAME_DEFINES   optional macros, as NAME or NAME=VALUE
 #   NAME_PARAMS    optional parameters of the testbench top, as NAME=VALUE
 #   NAME_PLUSARGS  optional plusargs without the +, as WORD or WORD=VALUE
+#   NAME_CSRC      optional C files for DPI-C, paths from the repository root
 #   NAME_TIMEOUT   optional limit in seconds, 600 by default
 
 # common blocks

@@ -1,6 +1,8 @@
 # Top-level tests. Each reads the reference model's output for its case, which top-cases writes first.
 
 TOP_FILES := rtl/erf.f dv/sva/units.f dv/tb/erf_tb.f
+# the register header through DPI-C, for the register map test
+TOP_CSRC := dv/tb/erf_regs_header.c
 # Case output sits in the build folder, so runs with their own BUILD never rewrite each other's cases.
 TOP_CASES := $(abspath $(or $(BUILD),build)/top_cases)
 
@@ -8,6 +10,7 @@ TOP_CASES := $(abspath $(or $(BUILD),build)/top_cases)
 define top_test
 TOP_TESTS += $(1)
 $(1)_FILES := $$(TOP_FILES)
+$(1)_CSRC := $$(TOP_CSRC)
 $(1)_TOP := erf_tb_top
 $(1)_DUT := erf_top
 $(1)_SEEDS := $(3)
@@ -17,6 +20,7 @@ $(1)_TIMEOUT := 900
 endef
 
 $(eval $(call top_test,top_registers,TEST=registers,1 2,))
+$(eval $(call top_test,top_register_map,TEST=register_map,1,))
 $(eval $(call top_test,top_table_rules,TEST=table_rules CASE_DIR=$(TOP_CASES)/timing_base,1,))
 $(eval $(call top_test,top_dram_error_cap,TEST=dram_error_cap CASE_DIR=$(TOP_CASES)/timing_base,1,))
 $(eval $(call top_test,top_stray_response,TEST=stray_response,1,))
@@ -63,6 +67,8 @@ LOW_END := CIRC=64 CONTEXTS=4 SOFT_BITS=2 STRIPE_MAX=4
 $(eval $(call top_test,top_dr10_ten_iterations,TEST=dr10_ten_iterations CASE_DIR=$(TOP_CASES)/dr10_ten_iterations,1,$(HIGH_END)))
 $(eval $(call top_test,top_registers_low_end,TEST=registers,1,$(LOW_END)))
 $(eval $(call top_test,top_registers_high_end,TEST=registers,1,$(HIGH_END)))
+$(eval $(call top_test,top_register_map_low_end,TEST=register_map,1,$(LOW_END)))
+$(eval $(call top_test,top_register_map_high_end,TEST=register_map,1,$(HIGH_END)))
 $(eval $(call top_test,top_z256_faults,TEST=case CASE_DIR=$(TOP_CASES)/faults_z256,1,$(HIGH_END)))
 $(eval $(call top_test,top_z256_faults_low_end,TEST=case CASE_DIR=$(TOP_CASES)/faults_z256,1,CIRC=256 CONTEXTS=4 SOFT_BITS=2 STRIPE_MAX=4))
 $(eval $(call top_test,top_x4_soft_faults,TEST=case CASE_DIR=$(TOP_CASES)/soft_faults LAT_MIN=300 LAT_MAX=400,1,CONTEXTS=4))

@@ -3,6 +3,7 @@
 
 package erf_tb_pkg;
   `include "erf_tb_util.svh"
+  `include "erf_regs_header.svh"
   `include "erf_job_agent.svh"
   `include "erf_stripe_map.svh"
   `include "erf_apb_agent.svh"

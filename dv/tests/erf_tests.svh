@@ -10,6 +10,7 @@ class erf_tests;
   task run(string name);
     case (name)
       "registers": registers();
+      "register_map": register_map();
       "stray_response": stray_response();
       "case": model_case();
       "table_rules": table_rules();
@@ -33,6 +34,7 @@ class erf_tests;
 
   `include "erf_tests_gaps.svh"
   `include "erf_tests_random.svh"
+  `include "erf_tests_register_map.svh"
 
   erf_case base;
   int next_tag = 16'h1000;

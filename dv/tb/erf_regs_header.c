@@ -1,0 +1,209 @@
+/* The values of sw/erf_regs.h by macro name, for the register map test through DPI-C */
+#include <string.h>
+
+#include "../../sw/erf_regs.h"
+
+#ifdef __cplusplus
+#define ERF_DPI extern "C"
+#else
+#define ERF_DPI
+#endif
+
+struct erf_header_constant {
+  const char *name;
+  unsigned long long value;
+};
+
+#define ERF_CONSTANT(macro) {#macro, (unsigned long long)(macro)}
+
+static const struct erf_header_constant erf_header_constants[] = {
+    /* register offsets */
+    ERF_CONSTANT(ERF_REG_ID),
+    ERF_CONSTANT(ERF_REG_CONFIG),
+    ERF_CONSTANT(ERF_REG_CTRL),
+    ERF_CONSTANT(ERF_REG_TABLE_VALID),
+    ERF_CONSTANT(ERF_REG_STATUS),
+    ERF_CONSTANT(ERF_REG_ERR_CAUSE),
+    ERF_CONSTANT(ERF_REG_ERR_MASK),
+    ERF_CONSTANT(ERF_REG_ABORT),
+    ERF_CONSTANT(ERF_REG_QUARANTINE),
+    ERF_CONSTANT(ERF_REG_QUAR_CLEAR),
+    ERF_CONSTANT(ERF_REG_ERASED_LIMIT),
+    ERF_CONSTANT(ERF_REG_ZERO_LIMIT),
+    ERF_CONSTANT(ERF_REG_SYND_LIMIT),
+    ERF_CONSTANT(ERF_REG_DEC_OFFSET),
+    ERF_CONSTANT(ERF_REG_FLAT_LIMIT),
+    ERF_CONSTANT(ERF_REG_CYCLE),
+    ERF_CONSTANT(ERF_CHANNELS),
+
+    /* register fields */
+    ERF_CONSTANT(ERF_ID_VALUE),
+    ERF_CONSTANT(ERF_ID_IDENTIFIER_SHIFT),
+    ERF_CONSTANT(ERF_ID_IDENTIFIER_MASK),
+    ERF_CONSTANT(ERF_ID_IDENTIFIER_VALUE),
+    ERF_CONSTANT(ERF_ID_MAJOR_SHIFT),
+    ERF_CONSTANT(ERF_ID_MAJOR_MASK),
+    ERF_CONSTANT(ERF_ID_MAJOR_VALUE),
+    ERF_CONSTANT(ERF_ID_MINOR_SHIFT),
+    ERF_CONSTANT(ERF_ID_MINOR_MASK),
+    ERF_CONSTANT(ERF_ID_MINOR_VALUE),
+    ERF_CONSTANT(ERF_CONFIG_CIRC_SHIFT),
+    ERF_CONSTANT(ERF_CONFIG_CIRC_MASK),
+    ERF_CONSTANT(ERF_CONFIG_CONTEXTS_SHIFT),
+    ERF_CONSTANT(ERF_CONFIG_CONTEXTS_MASK),
+    ERF_CONSTANT(ERF_CONFIG_SOFT_BITS_SHIFT),
+    ERF_CONSTANT(ERF_CONFIG_SOFT_BITS_MASK),
+    ERF_CONSTANT(ERF_CONFIG_STRIPE_MAX_SHIFT),
+    ERF_CONSTANT(ERF_CONFIG_STRIPE_MAX_MASK),
+    ERF_CONSTANT(ERF_CTRL_ENABLE),
+    ERF_CONSTANT(ERF_TABLE_CODE),
+    ERF_CONSTANT(ERF_TABLE_PROGRAMS),
+    ERF_CONSTANT(ERF_TABLE_OFFSET_SETS),
+    ERF_CONSTANT(ERF_TABLE_LLR),
+    ERF_CONSTANT(ERF_TABLE_BIAS),
+    ERF_CONSTANT(ERF_TABLE_RETRY),
+    ERF_CONSTANT(ERF_TABLE_STRIPE),
+    ERF_CONSTANT(ERF_TABLE_DEFECT),
+    ERF_CONSTANT(ERF_STATUS_IDLE),
+    ERF_CONSTANT(ERF_STATUS_QUARANTINE),
+    ERF_CONSTANT(ERF_STATUS_GUARD),
+    ERF_CONSTANT(ERF_STATUS_BUSY_SHIFT),
+    ERF_CONSTANT(ERF_STATUS_BUSY_MASK),
+    ERF_CONSTANT(ERF_ERR_STALE_TAG),
+    ERF_CONSTANT(ERF_ERR_SHORT),
+    ERF_CONSTANT(ERF_ERR_LONG),
+    ERF_CONSTANT(ERF_ERR_FAIL_STATUS),
+    ERF_CONSTANT(ERF_ERR_BAD_JOB),
+    ERF_CONSTANT(ERF_ERR_DRAM),
+    ERF_CONSTANT(ERF_ERR_ALL),
+    ERF_CONSTANT(ERF_ABORT_TAG_MASK),
+    ERF_CONSTANT(ERF_QUARANTINE_MASK),
+    ERF_CONSTANT(ERF_QUAR_CLEAR_ALL),
+    ERF_CONSTANT(ERF_ERASED_LIMIT_MASK),
+    ERF_CONSTANT(ERF_ZERO_LIMIT_MASK),
+    ERF_CONSTANT(ERF_SYND_LIMIT_MASK),
+    ERF_CONSTANT(ERF_DEC_OFFSET_MASK),
+    ERF_CONSTANT(ERF_DEC_OFFSET_B),
+    ERF_CONSTANT(ERF_DEC_OFFSET_SCALE),
+    ERF_CONSTANT(ERF_DEC_OFFSET_FINE),
+    ERF_CONSTANT(ERF_FLAT_LIMIT_MASK),
+    ERF_CONSTANT(ERF_CAP_MASK),
+
+    /* reset values */
+    ERF_CONSTANT(ERF_RESET_STATUS),
+    ERF_CONSTANT(ERF_RESET_QUARANTINE),
+    ERF_CONSTANT(ERF_RESET_ERASED_LIMIT),
+    ERF_CONSTANT(ERF_RESET_ZERO_LIMIT),
+    ERF_CONSTANT(ERF_RESET_SYND_LIMIT),
+    ERF_CONSTANT(ERF_RESET_DEC_OFFSET),
+    ERF_CONSTANT(ERF_RESET_CAP),
+
+    /* statistics */
+    ERF_CONSTANT(ERF_STAT_CLEAR),
+    ERF_CONSTANT(ERF_STAT_CLEAR_ALL),
+    ERF_CONSTANT(ERF_STAT_PAGE_READS),
+    ERF_CONSTANT(ERF_STAT_LEVEL_SENSES),
+    ERF_CONSTANT(ERF_STAT_RESP_GOOD),
+    ERF_CONSTANT(ERF_STAT_RESP_SHORT),
+    ERF_CONSTANT(ERF_STAT_RESP_LONG),
+    ERF_CONSTANT(ERF_STAT_RESP_FAIL),
+    ERF_CONSTANT(ERF_STAT_RESP_DROPPED),
+    ERF_CONSTANT(ERF_STAT_DECODES),
+    ERF_CONSTANT(ERF_STAT_DECODE_RESULTS),
+    ERF_CONSTANT(ERF_STAT_ITERATIONS),
+    ERF_CONSTANT(ERF_STAT_STALLS),
+    ERF_CONSTANT(ERF_STAT_EARLY),
+    ERF_CONSTANT(ERF_STAT_BUF_WAIT),
+    ERF_CONSTANT(ERF_STAT_BUF_WAIT_SUM),
+    ERF_CONSTANT(ERF_STAT_ERRORS),
+    ERF_CONSTANT(ERF_STAT_LATENCY_BINS),
+    ERF_CONSTANT(ERF_STAT_MAX),
+
+    /* table windows and word fields */
+    ERF_CONSTANT(ERF_WIN_PROGRAMS),
+    ERF_CONSTANT(ERF_WIN_OFFSET_SETS),
+    ERF_CONSTANT(ERF_WIN_LLR),
+    ERF_CONSTANT(ERF_WIN_BIAS),
+    ERF_CONSTANT(ERF_WIN_RETRY),
+    ERF_CONSTANT(ERF_WIN_CODE_P1),
+    ERF_CONSTANT(ERF_WIN_CODE_P2),
+    ERF_CONSTANT(ERF_WIN_STRIPE),
+    ERF_CONSTANT(ERF_WIN_STRIPE_MEMBER),
+    ERF_CONSTANT(ERF_WIN_DEFECT),
+    ERF_CONSTANT(ERF_WIN_DEFECT_STRIDE),
+    ERF_CONSTANT(ERF_CODE_COLUMN_SHIFT),
+    ERF_CONSTANT(ERF_CODE_COLUMN_MASK),
+    ERF_CONSTANT(ERF_CODE_SHIFT_SHIFT),
+    ERF_CONSTANT(ERF_CODE_SHIFT_MASK),
+    ERF_CONSTANT(ERF_CODE_LAST),
+    ERF_CONSTANT(ERF_CODE_P2_POS_MASK),
+    ERF_CONSTANT(ERF_CODE_CIRCULANTS),
+    ERF_CONSTANT(ERF_CODE_LAYER_CIRCS),
+    ERF_CONSTANT(ERF_STRIPE_GROUP_MASK),
+    ERF_CONSTANT(ERF_STRIPE_GROUP_VALID),
+    ERF_CONSTANT(ERF_STRIPE_MEMBER_CHANNEL_MASK),
+    ERF_CONSTANT(ERF_STRIPE_MEMBER_DIE_SHIFT),
+    ERF_CONSTANT(ERF_STRIPE_MEMBER_DIE_MASK),
+    ERF_CONSTANT(ERF_STRIPE_MEMBER_VALID),
+    ERF_CONSTANT(ERF_STRIPE_MEMBER_PARITY),
+    ERF_CONSTANT(ERF_STEP_OPCODE_SHIFT),
+    ERF_CONSTANT(ERF_STEP_OPCODE_MASK),
+    ERF_CONSTANT(ERF_STEP_FAIL_SHIFT),
+    ERF_CONSTANT(ERF_STEP_FAIL_MASK),
+    ERF_CONSTANT(ERF_STEP_ITER_SHIFT),
+    ERF_CONSTANT(ERF_STEP_ITER_MASK),
+    ERF_CONSTANT(ERF_STEP_SWEEP_SHIFT),
+    ERF_CONSTANT(ERF_STEP_SWEEP_MASK),
+    ERF_CONSTANT(ERF_STEP_FAIL_END),
+    ERF_CONSTANT(ERF_OP_HARD),
+};
+
+/* 1 with the macro's value, or 0 when the header does not define it */
+ERF_DPI int erf_header_constant(const char *name, unsigned long long *value) {
+  unsigned int i;
+  for (i = 0; i < sizeof erf_header_constants / sizeof erf_header_constants[0]; i++) {
+    if (strcmp(name, erf_header_constants[i].name) == 0) {
+      *value = erf_header_constants[i].value;
+      return 1;
+    }
+  }
+  *value = 0;
+  return 0;
+}
+
+/* 1 with the byte address that a macro with arguments gives, or 0 for a name it does not know */
+ERF_DPI int erf_header_address(const char *name, unsigned int a, unsigned int b, unsigned int c, unsigned int d,
+                               unsigned int *address) {
+  int found = 1;
+  if (strcmp(name, "ERF_REG_CAP") == 0) {
+    *address = ERF_REG_CAP(a);
+  } else if (strcmp(name, "ERF_STAT_JOBS") == 0) {
+    *address = ERF_STAT_JOBS(a);
+  } else if (strcmp(name, "ERF_STAT_LATENCY") == 0) {
+    *address = ERF_STAT_LATENCY(a);
+  } else if (strcmp(name, "ERF_PROGRAM_WORD") == 0) {
+    *address = ERF_PROGRAM_WORD(a, b, c);
+  } else if (strcmp(name, "ERF_OFFSET_SET_WORD") == 0) {
+    *address = ERF_OFFSET_SET_WORD(a, b);
+  } else if (strcmp(name, "ERF_LLR_WORD") == 0) {
+    *address = ERF_LLR_WORD(a, b);
+  } else if (strcmp(name, "ERF_BIAS_WORD") == 0) {
+    *address = ERF_BIAS_WORD(a, b, c);
+  } else if (strcmp(name, "ERF_RETRY_WORD") == 0) {
+    *address = ERF_RETRY_WORD(a, b, c, d);
+  } else if (strcmp(name, "ERF_CODE_P1_WORD") == 0) {
+    *address = ERF_CODE_P1_WORD(a);
+  } else if (strcmp(name, "ERF_CODE_P2_WORD") == 0) {
+    *address = ERF_CODE_P2_WORD(a, b);
+  } else if (strcmp(name, "ERF_STRIPE_GROUP_WORD") == 0) {
+    *address = ERF_STRIPE_GROUP_WORD(a, b);
+  } else if (strcmp(name, "ERF_STRIPE_MEMBER_WORD") == 0) {
+    *address = ERF_STRIPE_MEMBER_WORD(a, b);
+  } else if (strcmp(name, "ERF_DEFECT_WORD") == 0) {
+    *address = ERF_DEFECT_WORD(a, b);
+  } else {
+    *address = 0;
+    found = 0;
+  }
+  return found;
+}

@@ -61,7 +61,8 @@ and `sw/erf_regs.h` gives the same fields to firmware.
   hard-decoded before it is folded in, and the rebuilt page decoded as a hard input.
 - Two-slot output buffer with CRC-32C check, AXI4 writer with one burst per page and a write-burst guard that survives a
   block reset. APB registers with PSLVERR on refused accesses, statistics counters, and a C register header in
-  `sw/erf_regs.h` that `make lint` checks against the register decode and the interface document.
+  `sw/erf_regs.h`, which `make lint` compiles with static checks and the top-level test `top_register_map` reads
+  through DPI-C to walk every register and table window against the interface document.
 
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
 356,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
