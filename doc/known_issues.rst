@@ -81,9 +81,10 @@ Test and model weaknesses
        ``pass1_fine_limit``, which use a test table whose block column 0 has weight 16 and a constructed channel. Hand
        mutants that raise the pass-1 limit to 255 with the fine bit clear, or to 256 or 511 with it set, fail these
        cases at CIRC 64, 128 and 256 and pass every other case. On the shipped code a posterior reaches the limit only
-       after an earlier loss to saturation, by the arithmetic of the widths. This is an argument, not a proof. The
-       random draws of the two cases come from a search that is not in the repository, and the generator checks on
-       every run that each draw still converges and still changes its result under a raised limit.
+       after an earlier loss to saturation, by the arithmetic of the widths. This is an argument, not a proof. Each
+       case's channel is the first draw from a fixed seed that converges and changes its result under every raised
+       limit. The search takes minutes, so it runs only on demand (``erf_ldpc_vectors.py --find-trap-draws``), and
+       the generator checks on every run that the committed draw still qualifies.
    * - Bounded and conditional proofs
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. The proof
        of M025 holds at CIRC 64 with the defect RAMs' read data left free. One mutant row is waived (M015).

@@ -378,7 +378,11 @@ model and writes the code tables, per-cell classes and LLRs, the model's decisio
 and the cycles per iteration against 576 plus the model's stall count for the table. The generator stops with an error
 when a case misses what it is there for, such as posteriors that never reach 255 in ``fine_saturation``. For the two
 pass-1 limit cases it decodes the case again with the limit of Q raised (to 255 with *fine* clear, and with *fine* set
-to 256 and 511 with Q kept in 9 bits and to 511 in a wider Q) and stops if a result is the same. Bound checkers
+to 256 and 511 with Q kept in 9 bits and to 511 in a wider Q) and stops if a result is the same. Their channels are
+drawn from a fixed seed and a draw number, and each case uses the first draw, counting from 0, that passes this check
+at its ``CIRC``. ``erf_ldpc_vectors.py --circ Z --find-trap-draws`` repeats that search and fails if it finds other
+draws than the committed ones. It took 15 seconds at ``CIRC`` 64, 5 to 8 minutes at 128 and 3 to 6 minutes at 256 on a
+shared machine, so it is not part of the test. Bound checkers
 (``dv/sva/erf_ldpc_*_checker.sv``) check the scoreboard, the memory ports and the handshakes, and that the mode changes
 only when a command is taken and every posterior written stays in the range of that mode.
 

@@ -37,11 +37,14 @@ HEAVY_COLUMN = 0
 HEAVY_WEIGHT = 8
 TRAP_WEIGHT = 16
 
-# Draw of the trapped channel, per case and circulant size. Each was picked by running the model over many draws until
-# a raised pass-1 limit changed the result, and the generator checks that again on every run. The fine case is checked
-# against 256 and 511 in a 9-bit Q, which can only hold them by wrapping, and against 511 in a wider Q.
+# Draw of the trapped channel, per case and circulant size: the first draw, counting from 0, on which the case converges
+# and every raised pass-1 limit changes its result. The search takes minutes, so --find-trap-draws repeats it on
+# demand and every run checks the committed draw again. The fine case is checked against 256 and 511 in a 9-bit Q,
+# which can only hold them by wrapping, and against 511 in a wider Q.
 TRAP_SEED = 37
-TRAP_DRAWS = {"pass1_limit": {64: 30, 128: 169, 256: 2155}, "pass1_fine_limit": {64: 30, 128: 576, 256: 347}}
+TRAP_DRAWS = {"pass1_limit": {64: 30, 128: 169, 256: 703}, "pass1_fine_limit": {64: 30, 128: 576, 256: 16}}
+TRAP_OFFSETS = {"pass1_limit": 0x01, "pass1_fine_limit": 0x21}
+TRAP_ITERATIONS = 30
 RAISED_LIMITS = {False: ((255, False),), True: ((256, True), (511, True), (511, False))}
 
 
@@ -144,6 +147,41 @@ def same_result(first, second):
             and np.array_equal(first.decisions, second.decisions))
 
 
+def trap_fault(code, classes, offset, result=None):
+    """Why a trapped channel misses its purpose, or None when it converges and every raised limit changes it."""
+    arithmetic = decoder.register_arithmetic(offset)
+    if result is None:
+        result = decoder.decode(code, TRAP_TABLE, classes, reads=1, limit=TRAP_ITERATIONS, **arithmetic)
+    if not result.converged:
+        return "the trapped channel does not converge"
+    for pass1_limit, wrap in RAISED_LIMITS[arithmetic["fine"]]:
+        raised = decode_wide_pass1(pass1_limit, wrap, code, TRAP_TABLE, classes, reads=1, limit=TRAP_ITERATIONS,
+                                   **arithmetic)
+        if same_result(result, raised):
+            return f"a pass-1 limit of {pass1_limit} gives the same result"
+    return None
+
+
+def trap_classes(code, z, draw):
+    return trapped_channel(code, np.random.default_rng([TRAP_SEED, z, draw]))
+
+
+def find_trap_draws(z, last=5000):
+    """Searches the draws again and prints them beside the committed ones. Returns 1 if any differs."""
+    status = 0
+    code = heavy_code(code_module.build(z), TRAP_WEIGHT)
+    for name, offset in TRAP_OFFSETS.items():
+        found = None
+        for draw in range(last):
+            if trap_fault(code, trap_classes(code, z, draw), offset) is None:
+                found = draw
+                break
+        committed = TRAP_DRAWS[name].get(z)
+        print(f"{name} CIRC {z}: draw {found}, committed {committed}", flush=True)
+        status |= int(found != committed)
+    return status
+
+
 def row_minima(code, llr):
     """Smallest channel LLR magnitude of every row."""
     return np.abs(llr[code.cell_index()]).min(axis=1).ravel()
@@ -188,8 +226,14 @@ def main():
     parser.add_argument("--soft-bits", type=int, default=3)
     parser.add_argument("--raid", type=int, default=0)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
+    parser.add_argument("--find-trap-draws", action="store_true",
+                        help="search the draws of the trapped cases at --circ again and compare them")
     args = parser.parse_args()
+    if args.find_trap_draws:
+        return find_trap_draws(args.circ)
+    if args.out is None:
+        parser.error("--out is needed to write vectors")
 
     z = args.circ
     os.makedirs(args.out, exist_ok=True)
@@ -236,8 +280,9 @@ def main():
         ("fine_erasures", 0, "soft", 0.43, 30, 0, 0xFFFF, 1, 0.04, 0, 0x21, 0, 0, 1),
         ("fine_saturation", 2, "strong", 0.003, 30, 0, 0xFFFF, 0, 0.0, 0, 0x31, 0, 0, 1),
         ("pass1_saturation", 2, "strong_fixed", 0.005, 30, 0, 0xFFFF, 0, 0.0, 0, 0x01, 0, 0, 1),
-        ("pass1_limit", 3, "trapped", 0.0, 30, 0, 0xFFFF, 0, 0.0, 0, 0x01, 0, 0, 1),
-        ("pass1_fine_limit", 3, "trapped", 0.0, 30, 0, 0xFFFF, 0, 0.0, 0, 0x21, 0, 0, 1),
+        ("pass1_limit", 3, "trapped", 0.0, TRAP_ITERATIONS, 0, 0xFFFF, 0, 0.0, 0, TRAP_OFFSETS["pass1_limit"], 0, 0, 1),
+        ("pass1_fine_limit", 3, "trapped", 0.0, TRAP_ITERATIONS, 0, 0xFFFF, 0, 0.0, 0, TRAP_OFFSETS["pass1_fine_limit"],
+         0, 0, 1),
     ]
     plan = [entry + (0, 0) for entry in plan]
     if args.raid:
@@ -273,7 +318,7 @@ def main():
             classes = hard_channel(word, noise, np.random.default_rng([7, z]))
         elif channel == "trapped":
             reads, sel, table = 1, LLR_HARD, TRAP_TABLE
-            classes = trapped_channel(tables[table_id], np.random.default_rng([TRAP_SEED, z, TRAP_DRAWS[name][z]]))
+            classes = trap_classes(tables[table_id], z, TRAP_DRAWS[name][z])
         elif channel == "small":
             reads, sel, table = soft_reads, soft_sel, small_table
             classes = small_channel(word, noise, table, reads, rng)
@@ -315,14 +360,9 @@ def main():
         if channel == "strong" and int(np.abs(result.app).max()) != decoder.APP_MAX_FINE:
             raise SystemExit(f"{name}: the posteriors never reach the fine limit")
         if channel == "trapped":
-            arithmetic = decoder.register_arithmetic(offset)
-            if not result.converged:
-                raise SystemExit(f"{name}: the trapped channel does not converge")
-            for pass1_limit, wrap in RAISED_LIMITS[arithmetic["fine"]]:
-                raised = decode_wide_pass1(pass1_limit, wrap, code, table, classes, reads=reads, limit=limit,
-                                           **arithmetic)
-                if same_result(result, raised):
-                    raise SystemExit(f"{name}: a pass-1 limit of {pass1_limit} gives the same result")
+            fault = trap_fault(code, classes, offset, result)
+            if fault is not None:
+                raise SystemExit(f"{name}: {fault}")
         if member and (result.escalated or result.first_weight <= synd_limit or result.converged):
             raise SystemExit(f"{name}: the member case needs a weight above the limit and no convergence")
         if rebuilt and (result.first_weight <= synd_limit or not result.converged or not crc_ok):
