@@ -81,9 +81,10 @@ Test and model weaknesses
        ``pass1_fine_limit``, which use a test table whose block column 0 has weight 16 and a constructed channel. Hand
        mutants that raise the pass-1 limit to 255 with the fine bit clear, or to 256 or 511 with it set, fail these
        cases at CIRC 64, 128 and 256 and pass every other case. On the shipped code a posterior reaches the limit only
-       after an earlier loss to saturation, by the arithmetic of the widths. This is an argument, not a proof. The
-       random draws of the two cases come from a search that is not in the repository, and the generator checks on
-       every run that each draw still converges and still changes its result under a raised limit.
+       after an earlier loss to saturation, by the arithmetic of the widths. This is an argument, not a proof. Each
+       case's channel is the first draw from a fixed seed that converges and changes its result under every raised
+       limit. The search takes minutes, so it runs only on demand (``erf_ldpc_vectors.py --find-trap-draws``), and
+       the generator checks on every run that the committed draw still qualifies.
    * - Bounded and conditional proofs
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. The proof
        of M025 holds at CIRC 64 with the defect RAMs' read data left free. One mutant row is waived (M015).
@@ -105,8 +106,9 @@ Test and model weaknesses
      - A counter needs 2^32 events to saturate, which simulation cannot reach. The saturating add is checked by the bound
        checker on forced values only.
    * - Register header check
-     - ``make lint`` compares ``sw/erf_regs.h`` with the register decode and the interface document, but not the
-       reset values of ``STATUS`` and ``CYCLE``, which come from other units, and only the field packing of
-       ``CONFIG``, whose reset is the build parameters. Word-address macros and the job, completion and step-word
-       macros are checked at single points by static asserts in a C file, and the offsets inside the statistics and
-       stripe windows are compared with the document only.
+     - ``top_register_map`` checks only the header macros that its C file lists by name, so a macro added to the
+       header is unchecked until it is listed there too. The job and completion macros, the step-word fields other
+       than opcode, failure target, iteration limit and sweep step, and the outcome, reason, trace, LLR-table and
+       opcode numbers are checked at single points by static assertions in a C file, or not at all. The bus walk
+       reads ``STATUS`` only while the block is idle, checks the reset of ``CYCLE`` within 16 cycles, and writes
+       only the first and last word of each table window.
