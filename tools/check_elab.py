@@ -6,13 +6,40 @@ import json
 import re
 import sys
 
-BANNER = re.compile(r"^generated-by: gatesyn \S+")
-MESSAGE = re.compile(r"^(ERROR|Warning|Note): \[([A-Z]+-[0-9]+(?:/r[0-9]+)?)\] (.*)$")
+MESSAGE = re.compile(r"^(ERROR|Warning|Note): \[([A-Z]+-[0-9]+)(?:/r[0-9]+)?\] (.*)$")
 
-# Warning codes that are not findings, each with its reason. None so far.
-ALLOWED_WARNINGS = {}
 
-REQUIRED_WORDS = ["lint", "--rules", "chip", "--no-latches"]
+def problems_of(args):
+    """What fails the run, and the notes to print."""
+    with open(args.log, encoding="utf-8", errors="replace") as handle:
+        lines = [line for line in handle.read().splitlines() if line.strip()]
+    problems = [] if lines else ["empty log"]
+    notes = []
+    if lines and not any(re.match(r"^generated-by: gatesyn \S+", line) for line in lines):
+        problems.append("no banner line, so the log is not from the expected tool")
+    for line in lines:
+        # A line we cannot read may be a finding, so it fails the run.
+        message = MESSAGE.match(line)
+        if message and message.group(1) == "Note":
+            notes.append("%s %s" % message.group(2, 3))
+        elif message:
+            problems.append("%s %s: %s" % message.groups())
+        elif not line.startswith("generated-by: gatesyn "):
+            problems.append("unparsed line: %s" % line)
+
+    with open(args.record, encoding="utf-8") as handle:
+        record = json.load(handle)
+    checks = {check.get("name"): check.get("state") for check in record.get("checks", [])}
+    expected = {"schema": "run-record/0", "step": "lint", "end": "pass", "exit_code": args.status,
+                "check ran": "pass", "check lint_rules": "pass"}
+    found = dict(record, **{"check " + name: state for name, state in checks.items()})
+    problems += ["record %s is %r, not %r" % (key, found.get(key), value) for key, value in expected.items()
+                 if found.get(key) != value]
+    problems += ["record reason %s: %s" % (r.get("code"), r.get("detail")) for r in record.get("reasons", [])]
+    words = record.get("settings", {}).get("words", [])
+    problems += ["run lacked %s" % word for word in ("lint", "--rules", "chip", "--no-latches") if word not in words]
+    problems += ["exit status %d" % args.status] if args.status else []
+    return problems, notes
 
 
 def main():
@@ -22,79 +49,13 @@ def main():
     parser.add_argument("--record", required=True)
     parser.add_argument("--status", type=int, required=True)
     args = parser.parse_args()
-
-    problems = []
-    notes = []
-
-    # log
     try:
-        with open(args.log, encoding="utf-8", errors="replace") as handle:
-            lines = handle.read().splitlines()
-    except OSError as error:
-        lines = []
-        problems.append(f"no log: {error}")
-    if not lines:
-        problems.append("empty log")
-    banner_seen = False
-    for line in lines:
-        if not line.strip():
-            continue
-        if BANNER.match(line):
-            banner_seen = True
-            continue
-        # A line we cannot read may be a finding, so it fails the run.
-        match = MESSAGE.match(line)
-        if not match:
-            problems.append(f"unparsed line: {line}")
-            continue
-        level, code, text = match.groups()
-        if level == "Note":
-            notes.append(f"{code} {text}")
-        elif level == "Warning" and code.split("/")[0] in ALLOWED_WARNINGS:
-            notes.append(f"{code} (allowed: {ALLOWED_WARNINGS[code.split('/')[0]]}) {text}")
-        else:
-            problems.append(f"{level} {code}: {text}")
-    if lines and not banner_seen:
-        problems.append("no banner line, so the log is not from the expected tool")
-
-    # run record
-    record = None
-    try:
-        with open(args.record, encoding="utf-8") as handle:
-            record = json.load(handle)
-    except (OSError, ValueError) as error:
-        problems.append(f"no readable run record: {error}")
-    if record is not None:
-        if record.get("schema") != "run-record/0":
-            problems.append(f"unknown record schema {record.get('schema')!r}")
-        if record.get("step") != "lint":
-            problems.append(f"record is of step {record.get('step')!r}, not lint")
-        if record.get("end") != "pass":
-            problems.append(f"record ends {record.get('end')!r} ({record.get('native')})")
-        if record.get("exit_code") != args.status:
-            problems.append(f"record exit code {record.get('exit_code')} differs from exit status {args.status}")
-        for reason in record.get("reasons", []):
-            problems.append(f"record reason {reason.get('code')}: {reason.get('detail')}")
-        checks = {check.get("name"): check.get("state") for check in record.get("checks", [])}
-        for name in ("ran", "lint_rules"):
-            if checks.get(name) != "pass":
-                problems.append(f"record check {name} is {checks.get(name)!r}")
-        words = record.get("settings", {}).get("words", [])
-        for word in REQUIRED_WORDS:
-            if word not in words:
-                problems.append(f"run lacked {word}")
-    if args.status != 0:
-        problems.append(f"exit status {args.status}")
-
-    for note in notes:
-        print(f"elab: {args.name} note {note}")
-    if problems:
-        for problem in problems:
-            print(f"elab: {args.name} {problem}")
-        print(f"elab: {args.name} FAILED")
-        return 1
-    print(f"elab: {args.name} clean")
-    return 0
+        problems, notes = problems_of(args)
+    except (OSError, ValueError, AttributeError) as error:
+        problems, notes = ["no readable log or run record: %s" % error], []
+    for line in ["note " + note for note in notes] + problems + ["FAILED" if problems else "clean"]:
+        print("elab: %s %s" % (args.name, line))
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":

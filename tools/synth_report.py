@@ -7,188 +7,110 @@ import os
 import re
 import sys
 
-MACRO = re.compile(r"^(fakeram\w*|fakeregfile\w*)$")
-FLOW_040 = re.compile(
-    r"^Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ps is "
+FLOW_040 = r"^Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); the clock of ([\d.]+) ps is " \
     r"(met with|missed by) ([\d.]+) ps"
-)
-MESSAGE = re.compile(r"^(ERROR|Warning|Note): \[([A-Z]+-\d+)(?:/\w+)?\]")
+RESULTS = r"(cells|registers|area|worst slack|total negative slack|cpu|peak memory) (-?[\d.]+|none)( s| MB)?"
+CELL_LINES = {"module": r"=== (.+) ===", "ports": r"\d+\s+-\s+(ports|port bits)", "total": r"(\d+)\s+([\d.]+)\s+cells",
+              "submodules": r"\d+\s+-\s+submodules", "count": r"(\d+)\s+-\s+(\S+)", "cell": r"(\d+)\s+[\d.]+\s+(\S+)",
+              "area": r"Chip area for (top )?module '\\?\S+': [\d.]+|of which used for sequential elements: .*"}
 
 
-class Unparsed(Exception):
+class Failure(Exception):
     pass
 
 
-def read_lines(path):
-    if not os.path.exists(path):
-        raise Unparsed("missing report %s" % os.path.basename(path))
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        lines = handle.read().splitlines()
-    if not any(line.strip() for line in lines):
-        raise Unparsed("empty report %s" % os.path.basename(path))
+def report(folder, name):
+    """The non-blank lines of one report, which must exist and hold something."""
+    if not os.path.isfile(os.path.join(folder, name)):
+        raise Failure("missing report %s" % name)
+    with open(os.path.join(folder, name), encoding="utf-8", errors="replace") as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    if not lines:
+        raise Failure("empty report %s" % name)
     return lines
 
 
-def parse_log(path):
-    """FLOW-040 figures and the count of each warning code."""
-    estimate = None
-    warnings = {}
-    for line in read_lines(path):
-        match = FLOW_040.match(line)
-        if match:
-            cells, registers, area, period, verdict, slack = match.groups()
-            slack = float(slack) if verdict == "met with" else -float(slack)
-            estimate = {"cells": int(cells), "registers": int(registers), "area": float(area),
-                        "period": float(period), "slack": slack}
-        match = MESSAGE.match(line)
-        if match and match.group(1) in ("Warning", "ERROR"):
-            warnings[match.group(2)] = warnings.get(match.group(2), 0) + 1
-    if estimate is None:
-        raise Unparsed("synth.log has no FLOW-040 line that this script reads")
-    return estimate, warnings
-
-
-def parse_results(path):
-    fields = {}
-    patterns = {
-        "cells": r"cells (\d+)",
-        "registers": r"registers (\d+)",
-        "area": r"area ([\d.]+)",
-        "worst slack": r"worst slack (-?[\d.]+|none)",
-        "total negative slack": r"total negative slack (-?[\d.]+)",
-        "cpu": r"cpu ([\d.]+) s",
-        "peak memory": r"peak memory (\d+) MB",
-    }
-    for line in read_lines(path):
-        if not line.strip() or line.startswith("#") or line.startswith("slacks are by ideal clocks"):
-            continue
-        for name, pattern in patterns.items():
-            match = re.fullmatch(pattern, line.strip())
-            if match:
-                fields[name] = match.group(1)
-                break
-        else:
-            raise Unparsed("results.txt: unknown line: %s" % line)
-    missing = [name for name in patterns if name not in fields]
-    if missing:
-        raise Unparsed("results.txt lacks %s" % ", ".join(missing))
-    return fields
-
-
-def parse_cells(path):
-    """Per module: own cells, area, macros by kind and submodules; and the whole design."""
+def parse_cells(lines):
+    """Per module: its own cells and area, its RAM macros by kind, and its submodules with their counts."""
     modules = {}
-    current = None
-    for line in read_lines(path):
-        text = line.strip()
-        if not text:
-            continue
-        match = re.fullmatch(r"=== (.+) ===", text)
-        if match:
-            current = {"cells": None, "area": None, "macros": {}, "submodules": {}, "in_submodules": False}
-            modules[match.group(1)] = current
-            continue
-        if current is None:
-            raise Unparsed("cells.txt: line before the first module: %s" % line)
-        match = re.fullmatch(r"(\d+)\s+-\s+(ports|port bits)", text)
-        if match:
-            continue
-        match = re.fullmatch(r"(\d+)\s+([\d.]+)\s+cells", text)
-        if match:
-            current["cells"] = int(match.group(1))
-            current["area"] = float(match.group(2))
-            continue
-        match = re.fullmatch(r"(\d+)\s+-\s+submodules", text)
-        if match:
-            current["in_submodules"] = True
-            continue
-        match = re.fullmatch(r"(\d+)\s+-\s+(\S+)", text)
-        if match and current["in_submodules"]:
-            current["submodules"][match.group(2)] = int(match.group(1))
-            continue
-        match = re.fullmatch(r"(\d+)\s+([\d.]+)\s+(\S+)", text)
-        if match:
-            if MACRO.match(match.group(3)):
-                current["macros"][match.group(3)] = int(match.group(1))
-            continue
-        if re.fullmatch(r"Chip area for (top )?module '\\?\S+': [\d.]+", text):
-            continue
-        if re.fullmatch(r"of which used for sequential elements: [\d.]+ \([\d.]+%\)", text):
-            continue
-        raise Unparsed("cells.txt: unknown line: %s" % line)
-    # a design without kept modules has one section and no hierarchy summary
-    if "design hierarchy" not in modules:
-        if len(modules) != 1:
-            raise Unparsed("cells.txt has no design hierarchy section")
+    for line in lines:
+        kind, match = next(((k, re.fullmatch(p, line)) for k, p in CELL_LINES.items() if re.fullmatch(p, line)),
+                           (None, None))
+        if kind == "module":
+            module = modules[match.group(1)] = {"cells": None, "area": 0.0, "macros": {}, "submodules": None}
+        elif not modules or kind is None or (kind == "count" and module["submodules"] is None):
+            raise Failure("cells.txt: unknown line: %s" % line)
+        elif kind == "total":
+            module["cells"], module["area"] = int(match.group(1)), float(match.group(2))
+        elif kind == "submodules":
+            module["submodules"] = {}
+        elif kind == "count":
+            module["submodules"][match.group(2)] = int(match.group(1))
+        elif kind == "cell" and re.match(r"fake(ram|regfile)", match.group(2)):
+            module["macros"][match.group(2)] = int(match.group(1))
+    if len(modules) == 1:
         modules["design hierarchy"] = dict(next(iter(modules.values())))
-    for name, module in modules.items():
-        if module["cells"] is None:
-            raise Unparsed("cells.txt: module %s has no cell count" % name)
+    if "design hierarchy" not in modules or any(m["cells"] is None for m in modules.values()):
+        raise Failure("cells.txt lacks the design hierarchy or a module's cell count")
     return modules
 
 
-def parse_instances(path, top, modules):
-    """Instance name to module name, for the modules that the top instantiates."""
-    if not os.path.exists(path):
-        raise Unparsed("missing netlist.v")
-    instances = {}
-    in_top = False
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            if line.startswith("module "):
-                in_top = re.match(r"module\s+\\?(\S+?)\s*\(", line).group(1) == top
-                continue
-            if in_top:
-                if line.startswith("endmodule"):
-                    break
-                match = re.match(r"\s+\\?(\S+)\s+\\?(\S+)\s*\($", line)
-                if match and match.group(1) in modules:
-                    instances[match.group(2)] = match.group(1)
-    return instances
-
-
-def parse_paths(path):
-    units = {}
-    current = None
-    for line in read_lines(path):
-        if not line.strip() or line.startswith("#"):
-            continue
-        match = re.fullmatch(r"=== (\S+)", line.strip())
-        if match:
-            current = []
-            units[match.group(1)] = current
-            continue
-        match = re.fullmatch(r"Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?", line.strip())
-        if match and current is not None:
-            current.append((float(match.group(2)), match.group(1), match.group(3) or "-"))
-            continue
-        if line.strip() == "no path is found" and current is not None and not current:
-            current.append((float("inf"), "no timed endpoint", "-"))
-            continue
-        raise Unparsed("paths.txt: unknown line: %s" % line)
-    for unit, paths in units.items():
-        if not paths:
-            raise Unparsed("paths.txt: no timed path through %s" % unit)
-    return units
-
-
-def total(modules, name, field):
-    """A module's figure with those of its submodules, counted once per instance."""
+def total(modules, name):
+    """Cells, area and macros of a module with all its submodules."""
     module = modules[name]
-    if field == "macros":
-        result = dict(module["macros"])
-        for sub, count in module["submodules"].items():
-            for kind, number in total(modules, sub, "macros").items():
-                result[kind] = result.get(kind, 0) + count * number
-        return result
-    value = module[field]
-    for sub, count in module["submodules"].items():
-        value += count * total(modules, sub, field)
-    return value
+    cells, area, macros = module["cells"], module["area"], dict(module["macros"])
+    for sub, count in (module["submodules"] or {}).items():
+        sub_cells, sub_area, sub_macros = total(modules, sub)
+        cells, area = cells + count * sub_cells, area + count * sub_area
+        for kind, number in sub_macros.items():
+            macros[kind] = macros.get(kind, 0) + count * number
+    return cells, area, macros
 
 
-def slack_text(slack):
-    return "none" if slack == float("inf") else "%.1f" % slack
+def read_run(folder, top):
+    with open(os.path.join(folder, "synth.json"), encoding="utf-8") as handle:
+        record = json.load(handle)
+    if record.get("end") != "pass" or record.get("exit_code") != 0:
+        raise Failure("run record ends %r with exit %r" % (record.get("end"), record.get("exit_code")))
+    log = "\n".join(report(folder, "synth.log"))
+    estimate = re.search(FLOW_040, log, re.M)
+    if not estimate:
+        raise Failure("synth.log has no FLOW-040 line that this script reads")
+    warnings = re.findall(r"^(?:ERROR|Warning): \[([A-Z]+-\d+)", log, re.M)
+
+    results = {}
+    for line in report(folder, "results.txt"):
+        match = re.fullmatch(RESULTS, line)
+        if not match and not line.startswith(("#", "slacks are by ideal clocks")):
+            raise Failure("results.txt: unknown line: %s" % line)
+        results.update([match.group(1, 2)] if match else [])
+    if len(results) != 7:
+        raise Failure("results.txt lacks a figure")
+
+    modules = parse_cells(report(folder, "cells.txt"))
+    if top not in modules:
+        raise Failure("cells.txt has no section for %s" % top)
+    paths = {}
+    for line in report(folder, "paths.txt"):
+        endpoint = re.fullmatch(r"Endpoint (\S+), slack (-?[\d.]+)(?:, from \S+)?", line)
+        if line.startswith("=== "):
+            section = paths[line[4:]] = []
+        elif paths and (endpoint or (line == "no path is found" and not section)):
+            section.append((float(endpoint.group(2)), endpoint.group(1)) if endpoint else (float("inf"), "none"))
+        elif not line.startswith("#"):
+            raise Failure("paths.txt: unknown line: %s" % line)
+    if "(all)" not in paths or not all(paths.values()):
+        raise Failure("paths.txt lacks the whole design or a timed path in a unit")
+    report(folder, "memories.txt")
+    report(folder, "estimate.txt")
+
+    # instances of the kept modules in the top
+    with open(os.path.join(folder, "netlist.v"), encoding="utf-8", errors="replace") as handle:
+        body = re.search(r"^module\s+\\?%s\s*\((.*?)^endmodule" % re.escape(top), handle.read(), re.M | re.S)
+    instances = {instance: module for module, instance in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\($",
+                                                                     body.group(1) if body else "", re.M)
+                 if module in modules}
+    return estimate.groups(), warnings, results, modules, paths, instances
 
 
 def main():
@@ -197,99 +119,69 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--status", type=int, required=True)
     args = parser.parse_args()
-    folder = args.dir
-
-    if args.status != 0:
-        print("synth: gatesyn ended with exit %d" % args.status)
-        try:
-            for line in read_lines(os.path.join(folder, "synth.log")):
-                if line.startswith("ERROR") or line.startswith("  at "):
-                    print("  " + line)
-        except Unparsed as problem:
-            print("  %s" % problem)
-        print("synth: FAILED")
-        return 1
-
     try:
-        with open(os.path.join(folder, "synth.json"), encoding="utf-8") as handle:
-            record = json.load(handle)
-        if record.get("end") != "pass" or record.get("exit_code") != 0:
-            raise Unparsed("run record ends %r with exit %r" % (record.get("end"), record.get("exit_code")))
-        estimate, warnings = parse_log(os.path.join(folder, "synth.log"))
-        results = parse_results(os.path.join(folder, "results.txt"))
-        modules = parse_cells(os.path.join(folder, "cells.txt"))
-        if args.top not in modules:
-            raise Unparsed("cells.txt has no section for %s" % args.top)
-        instances = parse_instances(os.path.join(folder, "netlist.v"), args.top, modules)
-        paths = parse_paths(os.path.join(folder, "paths.txt"))
-        read_lines(os.path.join(folder, "memories.txt"))
-        read_lines(os.path.join(folder, "estimate.txt"))
-    except (OSError, ValueError, Unparsed) as problem:
-        print("synth: %s" % problem)
-        print("synth: FAILED")
+        if args.status != 0:
+            print("synth: gatesyn ended with exit %d" % args.status)
+            errors = [line for line in report(args.dir, "synth.log") if line.startswith("ERROR")]
+            raise Failure("\n".join(errors) or "synth.log holds no ERROR line")
+        estimate, warnings, results, modules, paths, instances = read_run(args.dir, args.top)
+    except (OSError, ValueError, Failure) as problem:
+        print("synth: %s\nsynth: FAILED" % problem)
         return 1
 
-    problems = []
+    cells, registers, area, period, verdict, slack = estimate
+    slack = float(slack) if verdict == "met with" else -float(slack)
     whole = modules["design hierarchy"]
-    if abs(whole["cells"] - estimate["cells"]) > 0 or abs(whole["area"] - estimate["area"]) > 0.1 + 1e-3 * whole["area"]:
-        problems.append("cells.txt (%d cells, area %.1f) and FLOW-040 (%d, %.1f) disagree" % (
-            whole["cells"], whole["area"], estimate["cells"], estimate["area"]))
-    unit_area = sum(total(modules, m, "area") for m in instances.values()) + modules[args.top]["area"]
-    if abs(unit_area - whole["area"]) > 1e-3 * whole["area"] + 0.1:
+    unit_area = sum(total(modules, m)[1] for m in instances.values()) + modules[args.top]["area"]
+    problems = []
+    if whole["cells"] != int(cells) or abs(whole["area"] - float(area)) > 0.1 + 1e-3 * whole["area"]:
+        problems.append("cells.txt (%d cells, area %.1f) and FLOW-040 (%s, %s) disagree" % (
+            whole["cells"], whole["area"], cells, area))
+    if abs(unit_area - whole["area"]) > 0.1 + 1e-3 * whole["area"]:
         problems.append("unit areas add up to %.1f, not %.1f" % (unit_area, whole["area"]))
-    whole_paths = paths.pop("(all)", None)
-    if whole_paths is None:
-        problems.append("paths.txt has no section for the whole design")
-    if sorted(instances) != sorted(paths):
+    if sorted(instances) != sorted(set(paths) - {"(all)"}):
         problems.append("units with cells %s and with paths %s differ" % (sorted(instances), sorted(paths)))
+    if slack < 0:
+        problems.append("the layout estimate misses the %s ps clock by %.0f ps" % (period, -slack))
 
-    # table
-    rows = []
-    header = "%-12s %-22s %9s %11s %7s %10s  %s" % ("unit", "module", "cells", "area um2", "macros",
-                                                    "slack ps", "worst endpoint")
-    rows.append(header)
-    rows.append("-" * len(header))
-    for instance in sorted(instances):
-        module = instances[instance]
-        macros = sum(total(modules, module, "macros").values())
-        worst = min(paths.get(instance, [(float("nan"), "-", "-")]))
-        rows.append("%-12s %-22s %9d %11.1f %7d %10s  %s" % (
-            instance, module.split("__")[0], total(modules, module, "cells"), total(modules, module, "area"),
-            macros, slack_text(worst[0]), worst[1]))
-    top_macros = sum(modules[args.top]["macros"].values())
-    rows.append("%-12s %-22s %9d %11.1f %7d %10s" % ("(top)", args.top, modules[args.top]["cells"],
-                                                     modules[args.top]["area"], top_macros, "-"))
-    all_macros = total(modules, args.top, "macros")
-    worst = min(whole_paths or [(float("nan"), "-", "-")])
-    rows.append("%-12s %-22s %9d %11.1f %7d %10s  %s" % ("total", "", whole["cells"], whole["area"],
-                                                        sum(all_macros.values()), slack_text(worst[0]), worst[1]))
-    rows.append("")
-    rows.append("RAM macros: %s" % (", ".join("%d %s" % (n, k) for k, n in sorted(all_macros.items())) or "none"))
-    rows.append("registers: %d" % estimate["registers"])
-    rows.append("layout estimate: clock %.0f ps %s by %.0f ps" % (
-        estimate["period"], "met" if estimate["slack"] >= 0 else "MISSED", abs(estimate["slack"])))
-    rows.append("ideal clocks, wires by fan-out, before repair: worst slack %s ps, total negative slack %s ps" % (
-        results["worst slack"], results["total negative slack"]))
-    rows.append("The slack per unit is that of its worst endpoint, timed the second way. Nets of "
-                "high fan-out count there unbuffered.")
+    # summary
+    units = [[i, instances[i].split("__")[0]] + list(total(modules, instances[i]))
+             + list(min(paths.get(i, [(float("nan"), "-")]))) for i in sorted(instances)]
+    units.append(["(top)", args.top, modules[args.top]["cells"], modules[args.top]["area"],
+                  modules[args.top]["macros"], None, ""])
+    all_macros = total(modules, args.top)[2]
+    units.append(["total", "", whole["cells"], whole["area"], all_macros] + list(min(paths["(all)"])))
+    for unit in units:
+        unit[4] = sum(unit[4].values())
+    summary = {"units": units, "macros": all_macros, "registers": int(registers), "period": float(period),
+               "slack": slack, "ideal slack": results["worst slack"],
+               "ideal negative slack": results["total negative slack"]}
+    with open(os.path.join(args.dir, "summary.json"), "w", encoding="utf-8") as handle:
+        json.dump(summary, handle, indent=1)
+
+    rows = ["%-12s %-22s %9s %11s %7s %10s  %s" % ("unit", "module", "cells", "area um2", "macros", "slack ps",
+                                                    "worst endpoint")]
+    rows.append("-" * len(rows[0]))
+    for unit, module, unit_cells, unit_area, macros, worst, endpoint in units:
+        worst = "-" if worst is None else "none" if worst == float("inf") else "%.1f" % worst
+        rows.append(("%-12s %-22s %9d %11.1f %7d %10s  %s" % (unit, module, unit_cells, unit_area, macros, worst,
+                                                              endpoint)).rstrip())
+    rows += ["", "RAM macros: %s" % (", ".join("%d %s" % (n, k) for k, n in sorted(all_macros.items())) or "none"),
+             "registers: %s" % registers,
+             "layout estimate: clock %.0f ps %s by %.0f ps" % (float(period), "met" if slack >= 0 else "MISSED",
+                                                               abs(slack)),
+             "ideal clocks, wires by fan-out, before repair: worst slack %s ps, total negative slack %s ps" % (
+                 results["worst slack"], results["total negative slack"]),
+             "The slack per unit is that of its worst endpoint, timed the second way. Nets of high fan-out count "
+             "there unbuffered."]
     if warnings:
-        rows.append("warnings: %s" % ", ".join("%s x%d" % (c, n) for c, n in sorted(warnings.items())))
+        rows.append("warnings: %s" % ", ".join("%s x%d" % (c, warnings.count(c)) for c in sorted(set(warnings))))
     rows.append("cpu %s s, peak memory %s MB" % (results["cpu"], results["peak memory"]))
-
-    with open(os.path.join(folder, "summary.txt"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(args.dir, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(rows) + "\n")
-    print("\n".join(rows))
-
-    if estimate["slack"] < 0:
-        problems.append("the layout estimate misses the %.0f ps clock by %.0f ps" % (estimate["period"],
-                                                                                    -estimate["slack"]))
-    if problems:
-        for problem in problems:
-            print("synth: %s" % problem)
-        print("synth: FAILED")
-        return 1
-    print("synth: %s passed, reports in %s" % (args.top, folder))
-    return 0
+    print("\n".join(rows + ["synth: %s" % p for p in problems]))
+    print("synth: FAILED" if problems else "synth: %s passed, reports in %s" % (args.top, args.dir))
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":
