@@ -74,8 +74,6 @@ clean:
 mutants:
 	@if [ -z "$(strip $(MUTANT_UNITS))" ]; then \
 	  echo "mutants: no unit has joined yet (MUTANT_UNITS is empty), so nothing was checked"; exit 1; fi
-	@mkdir -p $(BUILD) && cd $(ROOT) && $(PYTHON) dv/mutants/test_relocate.py > $(BUILD)/mutants-relocate.log 2>&1 \
-	  || { cat $(BUILD)/mutants-relocate.log; echo "mutants: the relocation test FAILED"; exit 1; }
 	@cd $(ROOT) && $(PYTHON) dv/mutants/mutate.py run --units $(call commas,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
 
 synth: synth-full

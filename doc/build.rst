@@ -47,8 +47,8 @@ Targets
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
    * - ``make mutants``
-     - checks the relocation of moved mutant lines on a copy, then runs the mutants of the units in ``MUTANT_UNITS``
-       (every unit) against their tests (see ``dv/mutants/mutants.rst``)
+     - runs the mutants of the units in ``MUTANT_UNITS`` (every unit) against their tests, ``MUTANT_JOBS`` at a time
+       (see ``dv/mutants/mutants.rst``)
    * - ``make synth``
      - synthesizes the full-size ``erf_top`` for ASAP7 at the slow corner and summarizes area, RAM macros and the
        worst paths per unit

@@ -86,7 +86,8 @@ Test and model weaknesses
        every run that each draw still converges and still changes its result under a raised limit.
    * - Bounded and conditional proofs
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. The proof
-       of M025 holds at CIRC 64 with the defect RAMs' read data left free. One mutant row is waived (M015).
+       of M025 holds at CIRC 64 with the defect RAMs' read data left free. The mutant script no longer builds the
+       miters behind the proofs of M006 and M025, so those two cannot be rerun. One mutant row is waived (M015).
    * - Weaknesses found by the proofs
      - Not reachable with the documented handshakes, so not fixed. The sequencer's budget-cut event ends a job without
        checking its phase, so exactly-once depends on the issuer never cutting a group that carries the generation an
