@@ -303,6 +303,8 @@ A run writes its reports to ``build/synth/<module>`` (``make synth-unit`` adds t
      - contents
    * - ``summary.txt``
      - cells, area, RAM macros and worst endpoint slack per unit, and the totals
+   * - ``summary.json``
+     - the same figures, which ``make timing-doc`` reads
    * - ``cells.txt``
      - count and area of every cell kind, per module
    * - ``paths.txt``

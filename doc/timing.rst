@@ -40,7 +40,7 @@ of ``erf_top``, and the slack is that of its worst endpoint with ideal clocks an
      - 2,761
      - 406
      - 0
-     - 212
+     - 213
      - ``u_axi/awaddr_reg[0]$_SDFFE_PP0P_/D``
    * - ``u_cal``
      - ``erf_thr_cal``
