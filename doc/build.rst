@@ -47,8 +47,8 @@ Targets
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
    * - ``make mutants``
-     - checks the relocation of moved mutant lines on a copy, then runs the mutants of the units in ``MUTANT_UNITS``
-       (every unit) against their tests (see ``dv/mutants/mutants.rst``)
+     - runs the mutants of the units in ``MUTANT_UNITS`` (every unit) against their tests, ``MUTANT_JOBS`` at a time
+       (see ``dv/mutants/mutants.rst``)
    * - ``make synth``
      - synthesizes the full-size ``erf_top`` for ASAP7 at the slow corner and summarizes area, RAM macros and the
        worst paths per unit
@@ -266,6 +266,8 @@ A run writes its reports to ``build/synth/<module>`` (``make synth-unit`` adds t
      - contents
    * - ``summary.txt``
      - cells, area, RAM macros and worst endpoint slack per unit, and the totals
+   * - ``summary.json``
+     - the same figures, which ``make timing-doc`` reads
    * - ``cells.txt``
      - count and area of every cell kind, per module
    * - ``paths.txt``
