@@ -416,8 +416,9 @@ every task ends in PASS, so a time-out or an undecided induction fails.
      - k-induction, depth 10
    * - ``erf_obuf``
      - CIRC 64
-     - a slot is granted only while free, a CRC verdict comes only for the decoder's own slot after its last column,
-       no column write lands in a full slot, and the slot states follow grants, verdicts, handovers, frees and cancels
+     - a slot is granted only while free and never to a decoder that still holds one, a CRC verdict comes only for the
+       decoder's own slot after its last column, no column write lands in a full slot, and the slot states follow
+       grants, verdicts, handovers, frees and cancels
      - PDR, unbounded
    * - ``erf_raid``
      - 4 contexts, STRIPE_MAX 4
@@ -428,7 +429,8 @@ every task ends in PASS, so a time-out or an undecided induction fails.
    * - ``erf_flow_seq``
      - 4 contexts
      - a job is never accepted into a context that still owes a completion, a completion record is queued only for a
-       context that owes one and always finds room, and a context is not freed while it owes one, all through ``rst``
+       context that owes one and always finds room, a context is not freed while it owes one, a job ends once, and a
+       budget cut reaches the decision stage only for a running job whose step has reads out, all through ``rst``
      - BMC, depth 18 from reset
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
@@ -436,9 +438,10 @@ a quarantined tag with busy low, and never more reads of a channel than were iss
 also equals the number of busy tags on the channel is checked in simulation only, by the bound checker, because the
 sum over 64 tags left the solvers undecided.
 
-The output buffer is proved alone. The decoder is modelled by its handshake: it asks for a slot only when it holds
-none, writes the columns of its slot in order, and cancels only a slot it has not yet handed over with its result. The
-DRAM writer reads and frees only slots that were handed over. The CRC result is left free, so every verdict is covered.
+The output buffer is proved alone. The decoder's requests are free, so it may ask for a slot while it still holds one,
+and so is the decode-result handshake, which hands a full slot over when the model's decoder holds one. The decoder
+writes the columns of its slot in order and cancels only a slot it has not yet handed over with its result. The DRAM
+writer reads and frees only slots that were handed over. The CRC result is left free, so every verdict is covered.
 
 The RAID unit is checked alone, with the stripe map's answers left free. The flow side steps each generation by at most
 one per cycle, sends every command with the context's current generation, and asks for one rebuild per generation,
@@ -451,11 +454,28 @@ member can follow a loaded one (step 10) and a loaded accumulator can be granted
 
 The flow sequencer is checked whole, with every unit around it free. Table words are free, so every program, offset
 set and retry state is covered, and a deadline may pass in any cycle. The configuration port stays idle, and the
-completion unit takes a record at least once every four cycles. Every answer names a context that holds a job, and an
-answer with the context's current generation comes only while the job runs, because nothing is asked with the
-generation that an ended job leaves behind. The check is bounded: 18 cycles after reset are enough for jobs to be
-accepted, killed or ended as bad and completed, and for a reset to fall between two jobs. Exactly-once completion over
-whole tests is checked in simulation by the sequencer's bound checker.
+completion unit takes a record at least once every four cycles. Budget cuts are free in context, generation and
+timing, because the sequencer checks them itself. Every other answer names a context that holds a job, and an answer
+with the context's current generation comes only between the job event and the end of the job, because nothing is
+asked of a job before its job event and nothing is asked with the generation that an ended job leaves behind. The
+check is bounded: 18 cycles after reset are enough for jobs to be accepted, killed or ended as bad and completed, and
+for a reset to fall between two jobs. Exactly-once completion over whole tests is checked in simulation by the
+sequencer's bound checker.
+
+Both proofs were also run on copies of the repository with one fault planted each. With the budget-cut check of
+stage 2 removed, ``make formal-flow_seq`` failed at step 5 on the budget-cut assertion. With that assertion also taken
+out of the copy's wrapper, it failed at step 11, when a cut for a context without a job queued a completion that no
+job was owed. With the output buffer's grant test put back to the fill and check states alone, ``make formal-obuf``
+failed with a trace of 135 steps, on the second grant to a decoder whose full slot still waited for its result.
+
+The concurrent twins of the new assertions were tried the same way in the simulator, with stimulus that stayed in the
+scratch copies. A copy of the top-level testbench forced stray budget cuts, each with the current generation of a
+context whose job had not yet had its job event or had already ended. With the check in place, ``top_hard_offset_set``
+(two cuts on each seed) and ``top_many_jobs`` (six cuts) passed. With the check removed, ``top_hard_offset_set``
+failed on both seeds. The engine checker's budget-cut assertion and the sequencer checker's assertion that a job ends
+once both fired, and the testbench saw a job completed twice. A small testbench of the output buffer alone asked for a
+second slot while the first slot's result was pending. The buffer refused it and granted the slot after the handover,
+and with the old grant test the checker's second-grant assertion fired.
 
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
 PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
@@ -481,7 +501,8 @@ stays outside ``make formal`` because it needs the repository's history.
 
 ``make -j3 formal`` runs nine proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
 machine. The times below come from single runs of four of the proofs on a shared machine under heavy load, with the time
-the solvers used beside the wall time.
+the solvers used beside the wall time. The rows of ``erf_obuf`` and ``erf_flow_seq`` come from later single runs, made
+after the second-grant and budget-cut checks were added, in which the solver time was not read.
 
 .. list-table::
    :header-rows: 1
@@ -490,14 +511,14 @@ the solvers used beside the wall time.
      - wall time
      - solver time
    * - ``erf_obuf``
-     - 2 s
-     - under 1 s
+     - 1 s
+     - not read
    * - ``erf_raid``
      - 15 s, and 7 s for its reach task
      - 16 s and 5 s
    * - ``erf_flow_seq``
-     - 81 s
      - 57 s
+     - not read
    * - ``erf_rebuild_queue``
      - 6 s
      - not read

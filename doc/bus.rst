@@ -119,11 +119,17 @@ The buffer has two page slots, each a single-port RAM of 128 Z bits. Each slot m
      - the CRC is good
      - ``ob_free_valid`` from the writer, or ``ob_cancel`` before the decode result is handed over
 
-The decoder holds ``ob_req`` until ``ob_gnt``, which is high for one cycle and only while ``ob_req`` is high. No slot is
-granted while the decoder still holds one in fill or check, so ``ob_cancel`` always refers to the slot granted last. It
-frees that slot in fill, check or full, because a decode can be abandoned after a good CRC while its result is still
-pending. The decoder must not cancel once it has handed the slot over with its result. A cancel that finds the slot free
-is ignored.
+The decoder holds ``ob_req`` until ``ob_gnt``, which is high for one cycle and only while ``ob_req`` is high. The slot
+granted last belongs to the decoder until it is freed, or until it is full and the flow takes the decode result
+(``dd_valid`` and ``dd_ready`` high together). The buffer watches that handshake and records the handover in a flag of
+its own. While the decoder holds its slot, a request is refused, so a decoder that asks too early waits and never gets a
+second slot. The last grant is therefore always the slot that ``ob_cancel`` refers to. A cancel frees that slot in fill,
+check or full, because a decode can be abandoned after a good CRC while its result is still pending. The decoder must
+not cancel once it has handed the slot over with its result. A cancel that finds the slot free is ignored.
+
+The check costs no throughput. The decoder asks for a slot only when its next decode has converged, hundreds of cycles
+after its previous result was taken, so the check never delays a grant in normal operation. The writer still drains the
+handed-over slot while the next page fills the other one.
 
 The information columns must arrive in order, 0 to 127, because the CRC runs over them as they come. Each column is
 registered and then written to the slot RAM. The RAM macros have no write mask, so the RAM word is the wider of Z and
@@ -261,7 +267,8 @@ Each module has a bound checker in ``dv/sva``.
    * - ``erf_bus_cpl_checker``
      - beat stable while valid and not ready, TLAST on every fourth beat, quiet in reset
    * - ``erf_bus_obuf_checker``
-     - columns in order to the decoder's own slot, reads and frees of full slots only, grants of free slots only
+     - columns in order to the decoder's own slot, reads and frees of full slots only, grants of free slots only, and
+       no grant while the decoder holds a slot whose result has not been taken
    * - ``erf_bus_stats_checker``
      - every request answered in the next cycle, refusals as the window map says, reads return the counter, a clear
        only on a ``STAT_CLEAR`` write of bit 0, one increment per event, saturation held

@@ -32,7 +32,7 @@ The modules are:
    * - ``erf_flow_engine``
      - step engine, wiring its three stage modules together
    * - ``erf_flow_engine_fetch``
-     - engine stages 1 and 2: context record RAM, table reads, step word check, read plan
+     - engine stages 1 and 2: context record RAM, table reads, step word check, read plan, budget-cut check
    * - ``erf_flow_decide``
      - engine stage 3, the decision: picks the record and commands of one of its four pieces
    * - ``erf_flow_decide_step``
@@ -236,6 +236,17 @@ in stage 1 always sees the previous write. Events of different contexts enter ev
 steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
 (also stage 2). Each event queue holds its head in a register, so the lock is set from a registered context and the
 selection never runs through a read of the ring. The timing figures of the unit are in the timing document.
+
+A budget cut with the current generation gets one more check, in stage 2. The issuer cuts a group only while the step
+that posted it still waits for reads, so a cut must find the job past its job event, not yet ended, and in the reading
+phase or a rebuild round. Stage 2 compares the phase of the record it has just read and the context's started and
+ended flags (``ctx_running``), and turns a cut that fails the test into an event that changes nothing
+(``ERF_EV_NONE``). That event still holds the context's lock until stage 4, and it writes no record. A stray cut, for
+example one with the generation that an ended job leaves behind, therefore never ends a second job, and exactly-once
+completion does not depend on the read issuer. The started flag matters after a reset, because a context that has had
+no job event since then holds a record of whatever the RAM contained. We make the test in stage 2, where the record and
+the flags come from registers, rather than in the selection, which is the unit's worst timing path, or in the decision
+stage, whose long paths start at the event type.
 
 The stages sit in modules of their own. ``erf_flow_engine_fetch`` holds stages 1 and 2 with the record RAM,
 ``erf_flow_decide`` is stage 3, and ``erf_flow_engine_act`` is stage 4 with the three command queues. The decision stage
@@ -549,3 +560,13 @@ below.
 Many endpoints of the unit lie within a few tens of picoseconds of the worst one. Intermediate versions of the change,
 each proved equal in the same way, gave worst slacks from 60 to 81 ps, so the loss of slack is within the spread
 noted above but is not shown to be noise.
+
+With the budget-cut check of stage 2 and the output buffer's second-grant check in place, these top-level tests passed:
+``top_many_jobs``, ``top_hard_offset_set``, ``top_z256_hard_offset_set``, the ``dr4``, ``dr8`` and ``dr12`` tests,
+``top_abort_mid_packet``, ``top_abort_shared_tag``, ``top_dram_error_cap``, ``top_reset_write_guard``,
+``top_backpressure`` and ``top_cpl_stall``. The rest of ``make test`` was not run for this change. Stray cuts forced by
+a scratch testbench are described in the formal section of the build document. Synthesis of the unit alone at
+``CONTEXTS`` = 32 (``make synth-unit UNIT=erf_flow_seq PARAMS="CONTEXTS=32"``) gave 119,239 cells and a worst slack of
+100 ps at ideal clocks, against 118,846 cells and 11 ps for the RTL before the check, and the layout estimate met the
+clock by 21 ps against 34 ps. The check is not among the three worst endpoints of the engine, and both differences lie
+within the spread between runs noted above.

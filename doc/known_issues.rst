@@ -85,12 +85,17 @@ Test and model weaknesses
        random draws of the two cases come from a search that is not in the repository, and the generator checks on
        every run that each draw still converges and still changes its result under a raised limit.
    * - Bounded and conditional proofs
-     - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. The proof
-       of M025 holds at CIRC 64 with the defect RAMs' read data left free. One mutant row is waived (M015).
+     - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. That proof
+       leaves budget cuts free but still makes an assumption about the other units' answers (next row). The proof of
+       M025 holds at CIRC 64 with the defect RAMs' read data left free. One mutant row is waived (M015).
    * - Weaknesses found by the proofs
-     - Not reachable with the documented handshakes, so not fixed. The sequencer's budget-cut event ends a job without
-       checking its phase, so exactly-once depends on the issuer never cutting a group that carries the generation an
-       ended job leaves behind. The output buffer's grant relies on the decoder asking only while it holds no slot.
+     - Not reachable with the documented handshakes, so not fixed. The sequencer's proof leaves budget cuts free but
+       still assumes that the other units answer with the current generation only between a job's job event and its
+       end. With its check that a job ends once, the proof found that an answer arriving between acceptance and the
+       job event acts on the record the context held before, left by the previous job or by the RAM after reset.
+       Nothing is asked of a job before its job event, so no unit answers then. The output buffer refuses a second
+       slot to the decoder on its own, but its proof still assumes that the decoder writes columns only to its own
+       slot, in order, and cancels only a slot it has not handed over.
    * - RAID wait queue, push and pop together
      - A push and a pop of the RAID wait queue in the same cycle never happen in simulation. Only ``make
        formal-rebuild_queue`` at 4 contexts covers that case, and the checker's comparison of the places with a

@@ -204,6 +204,8 @@ Decoder and soft assembler, LLR mapper, output buffer
    ob_cancel              dec -> obuf    1       free the slot, decode abandoned
    ob_crc_valid           obuf -> dec    1       event after the last column
    ob_crc_ok              obuf -> dec    1
+   dd_valid               dec -> obuf    1       watched: a full slot passes to the writer when the flow
+   dd_ready               flow -> obuf   1       takes the decode result
 
 DRAM writer, flow sequencer and completions
 -------------------------------------------

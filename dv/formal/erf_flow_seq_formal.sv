@@ -353,10 +353,12 @@ module erf_flow_seq_formal #(
   always @* assume (!cfg_valid);
 
   // Every answer of a unit names a context that holds a job and carries the generation of a request it was given.
-  // Units are reset with the sequencer, and nothing is asked with the generation that an ended job leaves behind
-  // until the next job starts, so an answer with the current generation comes only while the job runs.
+  // Units are reset with the sequencer, nothing is asked of a job before its job event, and nothing is asked with the
+  // generation that an ended job leaves behind until the next job starts. So an answer with the current generation
+  // comes only between the job event and the end of the job. Budget cuts are left free, because the sequencer checks
+  // their generation and phase itself.
   wire [CONTEXTS-1:0] alloc = u_dut.u_contexts.alloc_reg;
-  wire [CONTEXTS-1:0] running = u_dut.u_contexts.alloc_reg & ~u_dut.u_contexts.ended_reg;
+  wire [CONTEXTS-1:0] running = u_dut.u_contexts.started_reg & ~u_dut.u_contexts.ended_reg;
   wire [`ERF_GEN_W-1:0] gen_of[CONTEXTS];
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_gen
     assign gen_of[c] = ctx_gen[c*`ERF_GEN_W+:`ERF_GEN_W];
@@ -366,7 +368,6 @@ module erf_flow_seq_formal #(
     return alloc[ctx] && (running[ctx] || (gen != gen_of[ctx]));
   endfunction
 
-  always @* if (budget_cut_valid) assume (answer_ok(budget_cut_ctx, budget_cut_gen));
   always @* if (rd_done_valid) assume (answer_ok(rd_done_ctx, rd_done_gen));
   always @* if (dd_valid) assume (answer_ok(dd_ctx, dd_gen));
   always @* if (commit_req) assume (answer_ok(commit_ctx, commit_gen));
@@ -407,5 +408,17 @@ module erf_flow_seq_formal #(
   always @* if (live && push) assert (owed_reg[push_ctx]);
   always @* if (live && push) assert (u_dut.u_engine.u_act.cq_room);
   always @* if (!init) assert ((owed_reg & ~alloc) == '0);
+
+  // a job ends once
+  wire act = u_dut.act_valid;
+  wire [CTX_W-1:0] act_ctx = u_dut.act_ctx;
+  always @* if (live && act && u_dut.act_end) assert (!u_dut.ctx_ended[act_ctx]);
+
+  // A budget cut reaches the decision only for a running job whose step has reads out.
+  wire cut = u_dut.u_engine.p3_valid && !u_dut.u_engine.p3_ghost && (u_dut.u_engine.p3_type == `ERF_EV_BUDGET_CUT);
+  wire [CTX_W-1:0] cut_ctx = u_dut.u_engine.p3_ctx;
+  wire [`ERF_PHASE_W-1:0] cut_phase = u_dut.u_engine.p3_rec[`ERF_FREC_PHASE];
+  wire cut_reads_out = (cut_phase == `ERF_PHASE_READING) || (cut_phase == `ERF_PHASE_RAID_ROUND);
+  always @* if (live && cut) assert (u_dut.ctx_running[cut_ctx] && cut_reads_out);
 
 endmodule

@@ -8,7 +8,8 @@ module erf_obuf_formal #(
     input logic ob_wr_valid,
     input logic [CIRC-1:0] ob_wr_data,
     input logic ob_cancel,
-    input logic hand_over,
+    input logic dd_valid,
+    input logic dd_ready,
     input logic ob_rd_valid,
     input logic ob_rd_slot,
     input logic [7:0] ob_rd_beat,
@@ -47,6 +48,8 @@ module erf_obuf_formal #(
       .ob_cancel    (ob_cancel),
       .ob_crc_valid (ob_crc_valid),
       .ob_crc_ok    (ob_crc_ok),
+      .dd_valid     (dd_valid),
+      .dd_ready     (dd_ready),
       .ob_rd_valid  (ob_rd_valid),
       .ob_rd_slot   (ob_rd_slot),
       .ob_rd_beat   (ob_rd_beat),
@@ -62,16 +65,16 @@ module erf_obuf_formal #(
 
   wire live = !init && !rst;
   wire [1:0] dec_owner = owner_reg[dec_slot_reg];
+  wire dec_holds = (dec_owner == OWN_DECODER) || (dec_owner == OWN_RESULT);
   wire filling = (dec_owner == OWN_DECODER) && !cols_reg[7];
 
-  // The decoder asks for a slot only once it holds none, writes the columns of the slot it was granted in order, once
-  // each, and cancels only a slot it still holds. It hands a good page over with its result, and the writer then reads
-  // and frees that slot alone.
-  always @* if (ob_req) assume ((dec_owner != OWN_DECODER) && (dec_owner != OWN_RESULT));
+  // A result taken by the flow hands a good page over to the writer. Requests and results are free, so the decoder
+  // may ask for a slot while it holds one, and its result may be taken at any time. It writes the columns of the slot
+  // it was granted in order, once each, and cancels only a slot it still holds. The writer reads and frees only a
+  // slot that was handed over.
+  wire hand_over = dd_valid && dd_ready && (dec_owner == OWN_RESULT);
   always @* if (ob_wr_valid) assume (filling);
-  always @* if (ob_cancel) assume ((dec_owner == OWN_DECODER) || (dec_owner == OWN_RESULT));
-  always @* if (hand_over) assume (dec_owner == OWN_RESULT);
-  always @* if (hand_over) assume (!ob_cancel);
+  always @* if (ob_cancel) assume (dec_holds);
   always @* if (ob_rd_valid) assume (owner_reg[ob_rd_slot] == OWN_WRITER);
   always @* if (ob_free_valid) assume (owner_reg[ob_free_slot] == OWN_WRITER);
 
@@ -105,8 +108,9 @@ module erf_obuf_formal #(
     end
   end
 
-  // grants
+  // grants, and no second slot to a decoder that holds one
   always @* if (live && ob_gnt) assert (owner_reg[ob_gnt_slot] == OWN_FREE);
+  always @* if (live && ob_gnt) assert (!dec_holds);
 
   // A CRC verdict comes only for the decoder's own slot once its last column is in.
   always @* if (live && ob_crc_valid) assert ((dec_owner == OWN_DECODER) && cols_reg[7]);

@@ -10,6 +10,9 @@ module erf_bus_obuf_checker (
     input logic [6:0] ob_wr_col,
     input logic ob_cancel,
     input logic ob_crc_valid,
+    input logic ob_crc_ok,
+    input logic dd_valid,
+    input logic dd_ready,
     input logic ob_rd_valid,
     input logic ob_rd_slot,
     input logic ob_free_valid,
@@ -37,9 +40,22 @@ module erf_bus_obuf_checker (
 
   logic [1:0] dec_state;
   logic [1:0] word_state;
+  logic holder;
 
   assign dec_state  = dec_slot ? slot1_state : slot0_state;
   assign word_state = word_slot ? slot1_state : slot0_state;
+
+  // The decoder holds a slot from its grant until a cancel, a bad CRC, or the flow taking its result once the slot is
+  // full.
+  always @(posedge clk) begin
+    if (rst) begin
+      holder <= 1'b0;
+    end else if (ob_gnt) begin
+      holder <= 1'b1;
+    end else if (ob_cancel || (ob_crc_valid && !ob_crc_ok) || (dd_valid && dd_ready && dec_state == SLOT_FULL)) begin
+      holder <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst || ob_gnt || ob_cancel) begin
@@ -71,6 +87,9 @@ module erf_bus_obuf_checker (
   assert property (@(posedge clk) disable iff (rst) ob_gnt |-> (ob_gnt_slot ? slot1_state : slot0_state) == SLOT_FREE &&
                    !(slot0_state inside {SLOT_FILL, SLOT_CHECK}) && !(slot1_state inside {SLOT_FILL, SLOT_CHECK}))
   else $error("erf_obuf: grant of a busy slot or while the decoder holds one");
+
+  assert property (@(posedge clk) disable iff (rst) ob_gnt |-> !holder)
+  else $error("erf_obuf: second grant while the decoder still holds a slot");
 
   // slot handover
   assert property (@(posedge clk) disable iff (rst) ob_crc_valid |-> dec_state == SLOT_CHECK)
@@ -105,6 +124,9 @@ bind erf_obuf erf_bus_obuf_checker u_erf_bus_obuf_checker (
     .ob_wr_col    (ob_wr_col),
     .ob_cancel    (ob_cancel),
     .ob_crc_valid (ob_crc_valid),
+    .ob_crc_ok    (ob_crc_ok),
+    .dd_valid     (dd_valid),
+    .dd_ready     (dd_ready),
     .ob_rd_valid  (ob_rd_valid),
     .ob_rd_slot   (ob_rd_slot),
     .ob_free_valid(ob_free_valid),

@@ -17,6 +17,8 @@ module erf_flow_engine_checker #(
     input logic p3_ghost,
     input logic [3:0] p3_type,
     input logic [CTX_W-1:0] p3_ctx,
+    input logic [`ERF_PHASE_W-1:0] p3_phase,
+    input logic p3_running,
     input logic p4_valid,
     input logic p4_ghost,
     input logic [CTX_W-1:0] p4_ctx,
@@ -62,6 +64,14 @@ module erf_flow_engine_checker #(
   assert property (@(posedge clk) disable iff (rst) p3_valid && !p3_ghost && p3_type == `ERF_EV_KILL |=> kill_gen_inc)
   else $error("erf_flow_engine: deadline or abort left the generation unchanged");
 
+  // budget cuts
+  assert property (@(posedge clk) disable iff (rst) s3 && p3_type == `ERF_EV_BUDGET_CUT |->
+                   p3_running && p3_phase inside {`ERF_PHASE_READING, `ERF_PHASE_RAID_ROUND})
+  else $error("erf_flow_engine: budget cut of context %0d in phase %0d or after its job", p3_ctx, p3_phase);
+
+  assert property (@(posedge clk) disable iff (rst) s3 && p3_type == `ERF_EV_NONE |=> !kill_gen_inc)
+  else $error("erf_flow_engine: a dropped budget cut stepped the generation");
+
   // command queues hold one entry per context and never overflow
   assert property (@(posedge clk) disable iff (rst) dc_push |-> dc_room)
   else $error("erf_flow_engine: decode queue overflow");
@@ -106,6 +116,8 @@ bind erf_flow_engine erf_flow_engine_checker #(
     .p3_ghost    (p3_ghost),
     .p3_type     (p3_type),
     .p3_ctx      (p3_ctx),
+    .p3_phase    (p3_rec[`ERF_FREC_PHASE]),
+    .p3_running  (ctx_running[p3_ctx]),
     .p4_valid    (p4_valid),
     .p4_ghost    (u_act.p4_ghost),
     .p4_ctx      (p4_ctx),

@@ -25,6 +25,7 @@ module erf_flow_seq_checker #(
     input logic act_cpl_done,
     input logic [2:0] end_outcome,
     input logic [CONTEXTS-1:0] ctx_alloc,
+    input logic [CONTEXTS-1:0] ctx_ended,
     input logic [CONTEXTS-1:0] kill_pending,
     input logic [CONTEXTS*G-1:0] ctx_gen,
     input logic job_start_valid,
@@ -103,6 +104,9 @@ module erf_flow_seq_checker #(
 
   assert property (@(posedge clk) disable iff (rst) act_valid && act_end |-> owed[act_ctx])
   else $error("erf_flow_seq: context %0d ended twice", act_ctx);
+
+  assert property (@(posedge clk) disable iff (rst) act_valid && act_end |-> !ctx_ended[act_ctx])
+  else $error("erf_flow_seq: context %0d ended a job that had already ended", act_ctx);
 
   generate
     for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
@@ -221,6 +225,7 @@ bind erf_flow_seq erf_flow_seq_checker #(
     .act_cpl_done    (act_cpl_done),
     .end_outcome     (u_engine.p4_rec[`ERF_FREC_OUTCOME]),
     .ctx_alloc       (ctx_alloc),
+    .ctx_ended       (ctx_ended),
     .kill_pending    (kill_pending),
     .ctx_gen         (ctx_gen),
     .job_start_valid (job_start_valid),

@@ -1,7 +1,8 @@
 // Two-slot output buffer with the page CRC-32C check.
 // The decoder is granted a free slot and writes the 128 information columns in order. Columns are collected into full
 // RAM words, because the macros have no write mask, and pass through the CRC pipeline on their way in. After the last
-// column a good CRC leaves the slot full for the DRAM writer, and a bad one frees it.
+// column a good CRC leaves the slot full for the DRAM writer, and a bad one frees it. The decoder holds its slot until
+// the flow takes its decode result, and gets no other slot before that.
 
 `include "erf_defs.vh"
 
@@ -22,6 +23,10 @@ module erf_obuf #(
     input  wire            ob_cancel,
     output wire            ob_crc_valid,
     output wire            ob_crc_ok,
+
+    // decode result handshake, watched for the handover of a full slot
+    input wire dd_valid,
+    input wire dd_ready,
 
     // writer side
     input  wire         ob_rd_valid,
@@ -53,6 +58,7 @@ module erf_obuf #(
 
   reg [1:0] slot_state_reg[0:1];
   reg dec_slot_reg;
+  reg dec_held_reg;
 
   reg col_valid_reg;
   reg col_slot_reg;
@@ -70,7 +76,11 @@ module erf_obuf #(
   wire crc_match;
 
   // slot allocation
-  wire dec_holds_slot = (slot_state_reg[dec_slot_reg] == SLOT_FILL) || (slot_state_reg[dec_slot_reg] == SLOT_CHECK);
+  // The slot granted last stays the decoder's through fill and check, and once full, until the flow takes the decode
+  // result. A request in that time is refused, so the decoder never holds two slots.
+  wire dec_slot_full = (slot_state_reg[dec_slot_reg] == SLOT_FULL);
+  wire handover = dd_valid && dd_ready && dec_slot_full;
+  wire dec_holds_slot = dec_held_reg && (slot_state_reg[dec_slot_reg] != SLOT_FREE);
   wire slot0_free = (slot_state_reg[0] == SLOT_FREE);
   wire slot1_free = (slot_state_reg[1] == SLOT_FREE);
   wire grant = ob_req && !rst && !dec_holds_slot && (slot0_free || slot1_free);
@@ -85,10 +95,14 @@ module erf_obuf #(
       slot_state_reg[0] <= SLOT_FREE;
       slot_state_reg[1] <= SLOT_FREE;
       dec_slot_reg <= 1'b0;
+      dec_held_reg <= 1'b0;
     end else begin
       if (grant) begin
         slot_state_reg[grant_slot] <= SLOT_FILL;
         dec_slot_reg <= grant_slot;
+        dec_held_reg <= 1'b1;
+      end else if (handover) begin
+        dec_held_reg <= 1'b0;
       end
       if (column_in && (ob_wr_col == LAST_COL)) begin
         slot_state_reg[ob_wr_slot] <= SLOT_CHECK;

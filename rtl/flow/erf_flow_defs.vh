@@ -128,6 +128,7 @@
 `define ERF_EV_FIT            4'd10
 `define ERF_EV_LLR            4'd11
 `define ERF_EV_RAID           4'd12
+`define ERF_EV_NONE           4'd15
 
 // RAID unit event as held in the flow
 `define ERF_FRAID_W           21

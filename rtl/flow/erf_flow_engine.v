@@ -48,6 +48,7 @@ module erf_flow_engine (
     retry_wr_addr,
     retry_wr_data,
     reads_used,
+    ctx_running,
     act_valid,
     act_ctx,
     act_start,
@@ -220,6 +221,7 @@ module erf_flow_engine (
   output wire [`ERF_RETRY_IDX_W-1:0] retry_wr_addr;
   output wire [`ERF_OFFSETS_W-1:0] retry_wr_data;
   input wire [CONTEXTS*`ERF_BUDGET_W-1:0] reads_used;
+  input wire [CONTEXTS-1:0] ctx_running;
   output wire act_valid;
   output wire [CTX_W-1:0] act_ctx;
   output wire act_start;
@@ -408,6 +410,7 @@ module erf_flow_engine (
       .retry_rd_addr (retry_rd_addr),
       .retry_rd_data (retry_rd_data),
       .reads_used    (reads_used),
+      .ctx_running   (ctx_running),
       .p4_valid      (p4_valid),
       .p4_rec_write  (p4_rec_write),
       .p4_ctx        (p4_ctx),

@@ -1,7 +1,8 @@
 // Stages 1 and 2 of the step engine: table reads, table values and the step's read plan.
 // Stage 1 reads the context record, the program RAM for job and step events and the retry-state RAM for jobs and
 // stripe members. Stage 2 takes the RAM data, checks the step word, plans the step's reads, finds the program's first
-// RAID step and picks the context's read count, and registers all of it for the decision stage.
+// RAID step and picks the context's read count, and registers all of it for the decision stage. It also drops a budget
+// cut that finds no running job with reads out.
 module erf_flow_engine_fetch (
     clk,
     rst,
@@ -25,6 +26,7 @@ module erf_flow_engine_fetch (
     retry_rd_addr,
     retry_rd_data,
     reads_used,
+    ctx_running,
     p4_valid,
     p4_rec_write,
     p4_ctx,
@@ -90,6 +92,7 @@ module erf_flow_engine_fetch (
   output wire [`ERF_RETRY_IDX_W-1:0] retry_rd_addr;
   input wire [`ERF_OFFSETS_W-1:0] retry_rd_data;
   input wire [CONTEXTS*`ERF_BUDGET_W-1:0] reads_used;
+  input wire [CONTEXTS-1:0] ctx_running;
   input wire p4_valid;
   input wire p4_rec_write;
   input wire [CTX_W-1:0] p4_ctx;
@@ -232,13 +235,32 @@ module erf_flow_engine_fetch (
       .field (p2_used)
   );
 
+  // budget cut check
+  // A cut with the current generation ends the job only while the job runs and its step has reads out. Any other
+  // cut goes on as an event that changes nothing. The test reads registered state only, so it stays off the event
+  // selection and the decision stage.
+  wire p2_running;
+
+  erf_ctx_sel #(
+      .COUNT(CONTEXTS),
+      .WIDTH(1)
+  ) u_p2_running (
+      .index (p2_ctx),
+      .fields(ctx_running),
+      .field (p2_running)
+  );
+
+  wire [`ERF_PHASE_W-1:0] p2_phase = rec_rd_data[`ERF_FREC_PHASE];
+  wire p2_reads_out = (p2_phase == `ERF_PHASE_READING) || (p2_phase == `ERF_PHASE_RAID_ROUND);
+  wire p2_cut_dropped = (p2_type == `ERF_EV_BUDGET_CUT) && !(p2_running && p2_reads_out);
+
   always @(posedge clk) begin
     if (rst) begin
       p3_valid <= 1'b0;
     end else begin
       p3_valid <= p2_valid;
     end
-    p3_type <= p2_type;
+    p3_type <= p2_cut_dropped ? `ERF_EV_NONE : p2_type;
     p3_ctx <= p2_ctx;
     p3_gen <= p2_gen;
     p3_ghost <= p2_ghost;

@@ -446,6 +446,9 @@ module erf_flow_seq (
       .busy_count       (busy_contexts)
   );
 
+  // jobs past their job event and not yet ended
+  wire [CONTEXTS-1:0] ctx_running = ctx_started & ~ctx_ended;
+
   // deadlines, aborts and commits
   wire [CONTEXTS-1:0] kill_pending;
   wire [CONTEXTS-1:0] kill_abort;
@@ -749,6 +752,7 @@ module erf_flow_seq (
       .retry_wr_addr      (retry_wr_addr),
       .retry_wr_data      (retry_wr_data),
       .reads_used         (reads_used),
+      .ctx_running        (ctx_running),
       .act_valid          (act_valid),
       .act_ctx            (act_ctx),
       .act_start          (act_start),

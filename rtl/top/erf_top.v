@@ -1046,6 +1046,8 @@ module erf_top #(
       .ob_cancel    (ob_cancel),
       .ob_crc_valid (ob_crc_valid),
       .ob_crc_ok    (ob_crc_ok),
+      .dd_valid     (dd_valid),
+      .dd_ready     (dd_ready),
       .ob_rd_valid  (ob_rd_valid),
       .ob_rd_slot   (ob_rd_slot),
       .ob_rd_beat   (ob_rd_beat),
