@@ -564,9 +564,9 @@ noted above but is not shown to be noise.
 With the budget-cut check of stage 2 and the output buffer's second-grant check in place, these top-level tests passed:
 ``top_many_jobs``, ``top_hard_offset_set``, ``top_z256_hard_offset_set``, the ``dr4``, ``dr8`` and ``dr12`` tests,
 ``top_abort_mid_packet``, ``top_abort_shared_tag``, ``top_dram_error_cap``, ``top_reset_write_guard``,
-``top_backpressure`` and ``top_cpl_stall``. The rest of ``make test`` was not run for this change. Stray cuts forced by
-a scratch testbench are described in the formal section of the build document. Synthesis of the unit alone at
-``CONTEXTS`` = 32 (``make synth-unit UNIT=erf_flow_seq PARAMS="CONTEXTS=32"``) gave 119,239 cells and a worst slack of
-100 ps at ideal clocks, against 118,846 cells and 11 ps for the RTL before the check, and the layout estimate met the
-clock by 21 ps against 34 ps. The check is not among the three worst endpoints of the engine, and both differences lie
-within the spread between runs noted above.
+``top_backpressure``, ``top_cpl_stall``, ``top_registers`` and ``top_statistics``. The rest of ``make test`` was not run
+for this change. Stray cuts forced by a scratch testbench are described in the formal section of the build document.
+Synthesis of the unit alone at ``CONTEXTS`` = 32 (``make synth-unit UNIT=erf_flow_seq PARAMS="CONTEXTS=32"``) gave
+119,239 cells and a worst slack of 100 ps at ideal clocks, against 118,846 cells and 11 ps for the RTL before the check,
+and the layout estimate met the clock by 21 ps against 34 ps. The check is not among the three worst endpoints of the
+engine, and both differences lie within the spread between runs noted above.
