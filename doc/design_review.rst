@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5, and a review of the documents for the
-scaled and fine decoder arithmetic added DA-1 to DA-7. Each
+scaled and fine decoder arithmetic added DA-1 to DA-7. A review of the rebuild rate added RB-1. Each
 row gives the failing case, its severity, the fix now in the design or the reason for none, the test or run that covers it,
 and where it stands. The tests run in ``make test``.
 
@@ -199,3 +199,16 @@ and where it stands. The tests run in ``make test``.
      - ``make lint``, ``make elab`` and ``make test``. ``make synth-unit UNIT=erf_soft_asm`` gives 20,634 cells, down
        from 27,947.
      - closed
+   * - RB-1
+     - medium
+     - A width-31 rebuild took about 50 member-read times for 16 member pairs. Each round read two members, decoded both
+       and only then asked for the next two, so the decoder sat idle for a member read in every round, and a member
+       that failed waited for its partner before it was read again.
+     - A landing buffer asks for its next member as soon as its own member is folded in or has failed, and reads it
+       while the other buffer's member decodes. It waits only while the other buffer's read is out, because the read
+       issuer holds one read group per context and the budget check must count every earlier read. A member lost for
+       good ends the job once the other buffer's member decode has returned, so the record does not depend on how the
+       reads raced. The step checker's rule that no buffer is read while it waits for a decode is now kept per buffer.
+     - ``top_dr9_raid_width4_time`` and ``top_dr9_raid_width31_time`` (rebuild time against the specification's
+       figure), every other rebuild test, ``top_raid_full_load``
+     - passes

@@ -252,9 +252,9 @@ changes of the piece that owns the event:
    * - buffer grant
      - ``erf_flow_decide_rebuild`` for a RAID step, otherwise ``erf_flow_decide_step``
    * - read done
-     - ``erf_flow_decide_rebuild`` in a rebuild round, otherwise ``erf_flow_decide_step``
+     - ``erf_flow_decide_rebuild`` while a rebuild walks or runs a round, otherwise ``erf_flow_decide_step``
    * - decode result
-     - ``erf_flow_decide_rebuild`` in a rebuild round, otherwise ``erf_flow_decide_result``, which also takes every
+     - ``erf_flow_decide_rebuild`` while a rebuild walks or runs a round, otherwise ``erf_flow_decide_result``, which also takes every
        stale result
    * - calibration result, bias result
      - ``erf_flow_decide_result``
@@ -277,7 +277,7 @@ counts, giving buffers back, the decode start, the trace entries, the step targe
 piece raises a request only where its later steps leave that exit's fields alone, so the fixed order gives the record
 that running the exits in place would give. An event adds at most two trace entries (a packet rerun that the budget
 then refuses), and the trace count saturates at 255. A decode result is counted straight from the event and the phase
-(the context's own decode, or a stripe member in a rebuild round), which keeps that test off the pieces.
+(the context's own decode, or a stripe member while a rebuild walks or runs a round), which keeps that test off the pieces.
 
 The pieces include one file, ``erf_flow_decide_common.vh``, for the command registers, the request registers and the
 small tasks that set them. ``erf_flow_decide_defs.vh`` gives the field order of the command and request vectors once.

@@ -695,8 +695,11 @@ number of surviving members is refused for budget like any other step. Every mem
 against the budget again, and one that does not fit ends the job as uncorrectable, *RAID member*.
 
 Each rebuild holds one of two accumulators, which it takes in request order. It then takes two landing buffers and
-keeps them until its last member has been folded in. Members are read in pairs, one into each landing buffer, as page
-reads at the retry-state offsets of the member's own die (zero while ``TABLE_VALID`` bit 5 is clear). Member reads are
+keeps them until its last member has been folded in. Members are read as page reads at the retry-state offsets of the
+member's own die (zero while ``TABLE_VALID`` bit 5 is clear), one into each landing buffer. The first two are read
+together. After that a landing buffer is read again as soon as its member has been folded in or has failed, unless the
+other buffer's read is still out, in which case it waits for that read to end. Two buffers that become free together
+are read together again. Member reads are
 classified as erased or all-zero with the same limits as the job's own page. A member read that ends in fail status, a
 short or long packet, or an erased or all-zero page fails the member.
 
@@ -706,13 +709,23 @@ is a member's. They never escalate and never bias the offsets. Its final pass on
 A member counts when its decode converges and, except for the parity member, its CRC is good. Only then does a second pass
 of 144 cycles XOR the corrected codeword into the accumulator. A member that fails is read once more if the budget allows.
 A member that fails twice, or that cannot be read again within the budget, ends the job as uncorrectable, *RAID member*,
-and the trace records result 12. A member bitmap keeps each member from counting twice.
+and the trace records result 12. The job ends once the decoder has returned the result of any member decode of the job
+that is running, so that decode counts in the record. When the lost member is neither one of the first two members nor
+the last of the walk, the job may or may not have read the member walked after it, so its read count depends on the
+order in which reads and decodes finished. A member bitmap keeps each member from counting twice.
 
 When every surviving member is in, the accumulator is decoded as a hard input (each cell's bin is its accumulator bit,
 with one read) with LLR table 4, no defect slot and the step's iteration limit. A converged decode with a good CRC is
 written to DRAM and the job completes as rebuilt. A failed decode takes the step's failure target without biasing the
 offsets, because the page was not read from the job's die. The step writes one trace entry, with the
 result of the final decode or result 12.
+
+The decoder is the only resource that every member needs, so a rebuild that runs alone is bound by its member decodes.
+The rebuild time is counted from the address beat of the first member read to the first beat of the completion record.
+With CIRC 64, members that converge in one iteration, a sequencer latency of 770 cycles from descriptor to first data
+beat, no gaps in the read data and every ready held high, a rebuild of S survivors that runs alone takes at most
+1,100 S + 2,526 cycles. The second term is three member-read times of 842 cycles (the latency and 72 beats). This gives
+6,926 cycles at 4 survivors and 36,626 cycles at 31.
 
 The stripe map is not cleared at power-up, so firmware writes every group and member word before it sets
 ``TABLE_VALID`` bit 6. A rebuild does not extend or reuse soft buffers of earlier steps. Dead-die escalation releases the job's buffers before

@@ -64,9 +64,12 @@ Test and model weaknesses
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
-       issue order, which the sequencer model does not give, so the cases avoid that range. A stripe member pair is
-       exempt from the stop, so a pair's second read still goes out after the first fails, and the model cannot give
-       the member read count of a rebuild that meets a member failing twice.
+       issue order, which the sequencer model does not give, so the cases avoid that range. A rebuild's other landing
+       buffer may read its next member while a failed member is read again, so the model cannot give the member read
+       count of a rebuild that meets a member failing twice. The model leaves that count out when the member comes after
+       the first two, and the hand-written cases place such a member last in the walk. A member that fails its decode
+       twice after the first two could even let the other buffer read a member that the model never reads, and no case
+       has one.
    * - Random top-level test
      - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
        test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the
@@ -91,6 +94,11 @@ Test and model weaknesses
      - Not reachable with the documented handshakes, so not fixed. The sequencer's budget-cut event ends a job without
        checking its phase, so exactly-once depends on the issuer never cutting a group that carries the generation an
        ended job leaves behind. The output buffer's grant relies on the decoder asking only while it holds no slot.
+   * - Rebuild time with random latency
+     - The specification's rebuild-time figure is checked at a fixed sequencer latency of 770 cycles, one job at a
+       time, where the time is deterministic (``top_dr9_raid_width4_time``, ``top_dr9_raid_width31_time``). With the
+       latency drawn from 40 to 1,500 cycles a member read can outlast the decode it overlaps, and the rebuild times
+       that ``top_raid_full_load`` and the other rebuild tests print are not bounded.
    * - RAID wait queue, push and pop together
      - A push and a pop of the RAID wait queue in the same cycle never happen in simulation. Only ``make
        formal-rebuild_queue`` at 4 contexts covers that case, and the checker's comparison of the places with a

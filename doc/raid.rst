@@ -32,23 +32,69 @@ A rebuild, step by step
    while an older request of its own still waits takes over that entry and its place. A head whose context has moved
    on is dropped. The grant goes to the flow as a *ready* event with the accumulator number.
 4. The flow asks the allocator for two landing buffers, which the rebuild keeps until its last member is folded in.
-5. Each round fills the two landing slots one RAID unit answer at a time. A slot whose member failed once asks for the
-   same member again, and otherwise the slot asks for the next member of the walk, the lowest survivor not yet handed
-   out. The answer carries the member's channel, die and parity mark, and the engine reads that die's retry state while
-   the answer passes stage 1, so the member reads at its own offsets.
-6. Both reads go out as one pair group. The read issuer issues the first read and then moves the second member's die,
-   offsets and buffer into place for the second.
-7. A member that arrives is hard-decoded with table 0. The context keeps one decode at a time in the decoder queue, so
-   the second member waits for the first one's result.
+5. Each landing slot is filled by one RAID unit answer at a time. A slot whose member failed once asks for the same
+   member again, and otherwise the slot asks for the next member of the walk, the lowest survivor not yet handed out.
+   The answer carries the member's channel, die and parity mark, and the engine reads that die's retry state while the
+   answer passes stage 1, so the member reads at its own offsets.
+6. The first two members go out as one pair group. The read issuer issues the first read and then moves the second
+   member's die, offsets and buffer into place for the second.
+7. A member that arrives is hard-decoded with table 0. The context keeps one decode at a time in the decoder queue, so a
+   member that lands while the other slot's member decodes waits for that result.
 8. The decoder checks the member (syndrome and CRC, syndrome only for parity) and, when it counts, runs a second pass of
    144 cycles that sends every decided column to the accumulator. The member's output slot only carried the CRC check
    and is handed back after the fold. The decode result reports whether the member was folded.
-9. When the walk is empty and no slot holds a failed member, the landing buffers go back and the decoder reads the
-   accumulator as a hard page with table 4. A good result is written to DRAM and the job completes as rebuilt.
+9. A slot asks for its next member as soon as its own member has been folded in or has failed, and that read goes out
+   alone while the other slot's member decodes. The slot waits only while the other slot has a read out, because the
+   read issuer holds one read group per context and the budget check must see every earlier read counted. When both
+   slots are free at the same time, the first answer waits for the second and the two reads go out as a pair again.
+10. When the walk is empty and no slot holds a failed member, the landing buffers go back and the decoder reads the
+    accumulator as a hard page with table 4. A good result is written to DRAM and the job completes as rebuilt.
 
 For example, a group of five dies with the job's die at position 2 and parity at position 4 has survivors 0, 1, 3 and
-4. The first round reads members 0 and 1, the second members 3 and 4. If member 1 fails its decode, the second round
-reads member 1 again with member 3, and the third round reads member 4 alone.
+4. Members 0 and 1 are read as a pair. When member 0 is folded in, its slot reads member 3 while member 1 decodes, and
+when member 1 is folded in, its slot reads member 4 while member 3 decodes. If member 1 fails its decode instead, its
+slot reads member 1 again once the read of member 3 is in, and member 4 goes to whichever slot is free next.
+
+Rebuild time
+------------
+
+One decoder serves every member, so a rebuild that runs alone is bound by the decoder. A member that converges in its
+first iteration holds the decoder for about 1,070 cycles at CIRC 64 (initialization, one iteration, judgement, final
+pass and the 144-cycle fold, from the decoder's cycle budget). A member read at the sequencer model's mean latency of
+770 cycles takes 842 cycles with its 72 beats, which is shorter, so once the first pair is in, each slot's next read
+finishes while the other slot's member decodes and the decoder does not wait. Before the change a round read two
+members, decoded both and only then asked for the next two, so the decoder sat idle for one member read in every round.
+
+The specification's figure allows 1,100 cycles per survivor and three member-read times for the first read, the rebuilt
+decode and the DRAM write. The tests ``top_dr9_raid_width4_time`` and ``top_dr9_raid_width31_time`` check it with one
+job at a time, a fixed latency of 770 cycles and every ready held high, and print each rebuild's time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - survivors
+     - figure (cycles)
+     - measured (cycles)
+     - before the change (cycles)
+     - measured by
+   * - 4
+     - 6,926
+     - 6,202 to 6,229
+     - 7,082 to 7,087
+     - ``make test-top_dr9_raid_width4_time``
+   * - 31
+     - 36,626
+     - 35,419 and 35,423
+     - 48,564 and 48,595
+     - ``make test-top_dr9_raid_width31_time``
+
+The figures before the change come from the same targets run on the previous RTL.
+
+With the latency drawn from 40 to 1,500 cycles, as in the other rebuild tests, a read can outlast the decode it overlaps
+and the decoder then waits for it. ``make test-top_raid_full_load`` prints the time of a width-31 rebuild from
+acceptance to record. Running alone it took 38,109 cycles, 42.9 times its mean member read of 887 cycles, against
+44,568 cycles (50.1 times) before the change. Under full load it took 84,169 cycles against 92,309. These runs are
+printed, not bounded.
 
 Accumulators
 ------------
@@ -105,14 +151,17 @@ Flow sequencer side
 
 The context record carries the accumulator number, the slot being filled, whether the walk is empty, whether the
 rebuilt decode is running, and per slot the member index, channel, die, parity mark, offsets, a failed-once bit and a
-state (empty, pending, reading, read in, decoding, done, failed). The phases are *waiting for the RAID unit*, *walking*
-(a member answer is due) and *round* (reads and decodes out).
+state (empty, pending, reading, read in, decoding, done, failed, lost). The phases are *waiting for the RAID unit*,
+*walking* (a member answer is due, while the other slot may still read or decode) and *round* (reads and decodes out).
+Read and decode results reach the rebuild piece in both of the last two phases, and only one answer is due at a time.
 
 A member read that ends short, long or in fail status or is classified as erased or all-zero, and a member decode that
-does not converge or has a bad CRC, fail the member. A member that fails a second time ends the job as uncorrectable, *RAID member*. Every slot fill checks
-that the read fits in the budget, counting the read of the other slot of the round, and ends the job the same way
-otherwise. The step writes one trace entry: the result of the rebuilt decode, *budget* for a budget refusal, or result
-12 otherwise.
+does not converge or has a bad CRC, fail the member. A member that fails a second time is lost, and so is a member
+whose read no longer fits in the budget. Every slot fill checks the budget, counting the other slot's read when that
+read waits to go out in the same pair. A lost member ends the job as uncorrectable, *RAID member*, as soon as the other
+slot has no member decode running. Waiting for that decode keeps the record's decode count and last-decode fields
+independent of how the reads raced. The step writes one trace entry: the result of the rebuilt decode, *budget* for a
+budget refusal, or result 12 otherwise.
 
 A dead-die escalation jumps to the first RAID step of the program. The flow tables keep one mark per program step, set
 when a step's low half is written with opcode 6, so the first RAID step is a priority encoder over 16 flops and no

@@ -84,6 +84,11 @@ $(eval $(call top_test,top_dr9_raid_width4,TEST=case CASE_DIR=$(TOP_CASES)/raid_
 $(eval $(call top_test,top_dr9_raid_width4_reverse,TEST=case CASE_DIR=$(TOP_CASES)/raid_width4 RDAT_REVERSE LAT_MIN=300 LAT_MAX=400,1,))
 $(eval $(call top_test,top_dr9_raid_width31,TEST=case CASE_DIR=$(TOP_CASES)/raid_width31 $(RAID_LAT),1 2,STRIPE_MAX=31))
 $(eval $(call top_test,top_dr5_raid_noisy_members,TEST=case CASE_DIR=$(TOP_CASES)/raid_noisy31 $(RAID_LAT),1,STRIPE_MAX=31))
+# Rebuild time of a lone rebuild against the specification's figure, 1,100 cycles a survivor plus three member-read
+# times of 842 cycles, at a fixed latency of 770 cycles with every ready held high
+RAID_TIMED := SERIAL LAT_MIN=770 LAT_MAX=770 RD_READY=100 RDAT_GAP=0 CPL_READY=100 AW_READY=100 W_READY=100
+$(eval $(call top_test,top_dr9_raid_width4_time,TEST=case CASE_DIR=$(TOP_CASES)/raid_width4 $(RAID_TIMED) REBUILD_LIMIT=6926,1,))
+$(eval $(call top_test,top_dr9_raid_width31_time,TEST=case CASE_DIR=$(TOP_CASES)/raid_width31 $(RAID_TIMED) REBUILD_LIMIT=36626,1,STRIPE_MAX=31))
 $(eval $(call top_test,top_raid_member_fails,TEST=case CASE_DIR=$(TOP_CASES)/raid_member_faults $(RAID_LAT),1 2,))
 $(eval $(call top_test,top_r2_1_raid_member_reread,TEST=case CASE_DIR=$(TOP_CASES)/raid_member_reread $(RAID_LAT),1 2,))
 $(eval $(call top_test,top_dr8_raid_member_budget,TEST=case CASE_DIR=$(TOP_CASES)/raid_budget $(RAID_LAT),1 2,))

@@ -30,6 +30,8 @@ module erf_flow_step_checker #(
     input logic [CTX_W-1:0] setup_ctx,
     input logic dc_push,
     input logic [CTX_W-1:0] dc_push_ctx,
+    input logic [1:0] dc_push_buf,
+    input logic [1:0] dc_push_nbuf,
     input logic [4:0] push_arrivals,
     input logic [4:0] push_expected,
     input logic [CONTEXTS-1:0] dc_queued,
@@ -134,13 +136,31 @@ module erf_flow_step_checker #(
         $sampled(rg_offsets)
     );
 
-  // a buffer is filled or decoded, never both
-  assert property (@(posedge clk) disable iff (rst) fills |-> !dc_queued[rg_ctx] && !dec_buf_active[rg_buf])
+  // buffers of each context's queued decode
+  logic [1:0] queued_buf[CONTEXTS];
+  logic [1:0] queued_nbuf[CONTEXTS];
+  always_ff @(posedge clk) begin
+    if (dc_push) begin
+      queued_buf[dc_push_ctx]  <= dc_push_buf;
+      queued_nbuf[dc_push_ctx] <= dc_push_nbuf;
+    end
+  end
+
+  function automatic logic queued_on(logic [CTX_W-1:0] ctx, logic [1:0] buffer);
+    return dc_queued[ctx] && (queued_buf[ctx] == buffer || queued_nbuf[ctx] == buffer);
+  endfunction
+
+  // A buffer is filled or decoded, never both. A rebuild reads one landing buffer while the other one's member
+  // waits for the decoder, so the check is per buffer.
+  assert property (@(posedge clk) disable iff (rst) fills |-> !queued_on(rg_ctx, rg_buf) && !dec_buf_active[rg_buf])
   else $error("erf_flow_seq: reads posted to buffer %0d while it waits for or is in a decode", rg_buf);
 
   assert property (@(posedge clk) disable iff (rst)
-                   buf_setup_valid |-> !dc_queued[setup_ctx] && !dec_buf_active[buf_setup_buf])
+                   buf_setup_valid |-> !queued_on(setup_ctx, buf_setup_buf) && !dec_buf_active[buf_setup_buf])
   else $error("erf_flow_seq: buffer %0d set up while it waits for or is in a decode", buf_setup_buf);
+
+  // a landing buffer read while another buffer is in the decoder
+  cover property (@(posedge clk) disable iff (rst) fills && member && (dec_buf_active & ~(NB'(1) << rg_buf)) != '0);
 
   assert property (@(posedge clk) disable iff (rst) dc_push && push_after_reads |-> push_arrivals == push_expected)
   else $error("erf_flow_seq: decode of context %0d queued with %0d of %0d reads in", dc_push_ctx, push_arrivals,
@@ -184,6 +204,8 @@ bind erf_flow_seq erf_flow_step_checker #(
     .setup_ctx       (u_engine.p4_ctx),
     .dc_push         (u_engine.dc_push),
     .dc_push_ctx     (u_engine.dc_push_ctx),
+    .dc_push_buf     (u_engine.u_act.p4_decode_buf),
+    .dc_push_nbuf    (u_engine.u_act.p4_decode_nbuf),
     .push_arrivals   (u_engine.p4_rec[`ERF_FREC_ARRIVALS]),
     .push_expected   (u_engine.p4_rec[`ERF_FREC_EXPECTED]),
     .dc_queued       (u_contexts.dc_queued_reg),

@@ -51,6 +51,7 @@ class erf_env;
     if ($value$plusargs("JOB_GAP=%d", value)) job_agent.gap_percent = value;
     if ($test$plusargs("RDAT_REVERSE")) seq.reverse_order = 1;
     if ($value$plusargs("CPL_STALL=%d", value)) cpl_agent.stall_until = value;
+    if ($value$plusargs("REBUILD_LIMIT=%d", value)) sb.rebuild_limit = value;
     // the completion bound assumes both held high
     sb.bound_checks = cpl_agent.ready_percent == 100 && dram.wready_percent == 100;
   endfunction

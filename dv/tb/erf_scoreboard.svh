@@ -13,6 +13,8 @@ class erf_scoreboard;
   int                   reads_unmatched;
   erf_stripe_map        stripes;
   int                   most_rebuilds_reading;
+  int                   rebuild_limit                    = -1;  // cycles a rebuilt job may take, -1 unchecked
+  int                   rebuilds_timed;
 
   // Statistics counters as the testbench counts them since the last rst or clear, indexed by word of the window
   longint               stat                             [40];
@@ -339,6 +341,20 @@ class erf_scoreboard;
                      )
                      ));
 
+    // Rebuild time, from the first member read's address beat to the record. A rebuild that ends otherwise has read
+    // only part of its stripe, so only rebuilt jobs are bounded.
+    if (job.first_member_cycle >= 0) begin
+      longint span = rec.first_valid_cycle - job.first_member_cycle;
+      real member_time = job.member_answered == 0 ? 0.0 : real'(job.member_cycles) / job.member_answered;
+      $display("[tb] rebuild of 0x%04h: outcome %0d, %0d member reads, %0d cycles, mean member read %0.1f cycles", tag,
+               outcome, job.member_answered, span, member_time);
+      if (rebuild_limit >= 0 && outcome == 3'd1) begin
+        rebuilds_timed++;
+        erf_log::check(span <= longint'(rebuild_limit), $sformatf(
+                       "job 0x%04h rebuilt in %0d cycles, over the limit of %0d", tag, span, rebuild_limit));
+      end
+    end
+
     // model expectations
     if (job.expect_kind == ERF_EXPECT_RECORD_OR_STOP && (outcome == 3'd5 || outcome == 3'd6)) begin
       erf_log::check(job.outcome_mask[outcome], $sformatf(
@@ -400,6 +416,8 @@ class erf_scoreboard;
   endfunction
 
   function void final_check();
+    if (rebuild_limit >= 0)
+      erf_log::check(rebuilds_timed != 0, "a rebuild limit was given, but no job was rebuilt");
     foreach (order[i]) begin
       erf_job job = order[i];
       if (job.expect_kind != ERF_EXPECT_NONE)

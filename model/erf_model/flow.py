@@ -114,7 +114,7 @@ class Completion:
 
 
 LOOSE_FIELDS = {"weight": (0, 48, 16), "iterations": (0, 32, 5), "c01": (1, 32, 16), "c10": (1, 48, 16),
-                "decodes": (2, 40, 8)}
+                "decodes": (2, 40, 8), "reads": (0, 24, 6)}
 
 
 # read descriptors
@@ -541,8 +541,9 @@ class Engine:
         state.last_step = step
         state.buffer = None
 
-        # Members are read in pairs. Both reads of a pair are issued before either is looked at, and a re-read
-        # follows the failure it answers, which is the order the engine issues them in while one member fails.
+        # The first two members are read together, and later reads follow as landing buffers come free. The walk order
+        # and the member decodes are the same in any such order, so pairs stand in for it. A re-read follows the
+        # failure it answers, and a member lost for good ends the job after the decode that is already running.
         accumulator = np.zeros(144 * self.z, dtype=np.uint8)
         first_decode = state.first_weight is None
         for start in range(0, len(survivors), 2):
@@ -568,6 +569,9 @@ class Engine:
                     if len(pair) > 1:
                         # the decode that ran last, and whether the partner's decode ran at all, depend on arrival
                         state.loose.update(("iterations", "c01", "c10", "decodes"))
+                    if start > 0 and len(pair) > 1:
+                        # after the first two, the partner is read only if its landing buffer came free in time
+                        state.loose.add("reads")
                     return "uncorrectable", "raid_member"
             if first_decode and start == 0 and len(set(weights)) > 1:
                 # the job's first decode is whichever member of the first pair the decoder takes first

@@ -241,7 +241,7 @@ module erf_flow_decide (
 
   wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
   wire raid_opcode = (rec[`ERF_FREC_OPCODE] == `ERF_OP_RAID);
-  wire raid_round = (phase == `ERF_PHASE_RAID_ROUND);
+  wire raid_members = (phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK);
 
   // piece of the event
   reg [1:0] piece;
@@ -251,8 +251,8 @@ module erf_flow_decide (
     case (ev_type)
       `ERF_EV_JOB, `ERF_EV_STEP, `ERF_EV_FIT: piece = PIECE_STEP;
       `ERF_EV_GRANT: piece = raid_opcode ? PIECE_REBUILD : PIECE_STEP;
-      `ERF_EV_RD_DONE: piece = raid_round ? PIECE_REBUILD : PIECE_STEP;
-      `ERF_EV_DECODE: piece = (!ev_ghost && raid_round) ? PIECE_REBUILD : PIECE_RESULT;
+      `ERF_EV_RD_DONE: piece = raid_members ? PIECE_REBUILD : PIECE_STEP;
+      `ERF_EV_DECODE: piece = (!ev_ghost && raid_members) ? PIECE_REBUILD : PIECE_RESULT;
       `ERF_EV_LLR, `ERF_EV_BIAS: piece = PIECE_RESULT;
       `ERF_EV_RAID: piece = PIECE_REBUILD;
       `ERF_EV_BUDGET_CUT, `ERF_EV_WR_DONE, `ERF_EV_KILL: piece = PIECE_END;
@@ -479,8 +479,7 @@ module erf_flow_decide (
 
   // A decode result of the context's own decode counts, and so does a stripe member once the decoder has folded it
   // in. The test stays off the pieces to keep it short.
-  wire decode_counted = (ev_type == `ERF_EV_DECODE) && !ev_ghost &&
-      ((phase == `ERF_PHASE_DECODING) || (phase == `ERF_PHASE_RAID_ROUND));
+  wire decode_counted = (ev_type == `ERF_EV_DECODE) && !ev_ghost && ((phase == `ERF_PHASE_DECODING) || raid_members);
 
   // trace entries of the event, with the count saturating at 255
   reg [15:0] trace_entries;

@@ -1,7 +1,7 @@
 // Rebuild steps of the decision stage: the RAID unit's answers and the reads and decodes of stripe members.
-// Members land in two slots, one per landing buffer, and each round fills the slots from the RAID unit's walk, reads
-// them together and hard-decodes each, one at a time, so the decoder folds it into the accumulator. A member that
-// fails twice ends the job, and once the walk is empty the rebuilt page is decoded from the accumulator.
+// Members land in two slots, one per landing buffer. The first two are read as a pair, and after that each slot asks
+// for its next member as soon as its own member is folded or has failed, so one slot reads while the other decodes.
+// A member that fails twice ends the job, and once the walk is empty the rebuilt page is decoded from the accumulator.
 module erf_flow_decide_rebuild (
     ev_type,
     ev_rd_status,
@@ -85,8 +85,21 @@ module erf_flow_decide_rebuild (
   reg [SLOT_W-1:0] rd_slot;
   reg dd_which;
 
-  // A rebuild lands its members in two slots, one per landing buffer. Each round fills the slots one RAID unit
-  // answer at a time, a failed member again and otherwise the next member of the walk, then reads them together.
+  // slot write-back into the working record
+  task raid_put;
+    input which;
+    input [SLOT_W-1:0] slot;
+    begin
+      if (which) begin
+        rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+      end else begin
+        rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+      end
+    end
+  endtask
+
+  // A rebuild lands its members in two slots, one per landing buffer. A slot asks the RAID unit for the next member
+  // of the walk, or for its failed member again, and the phase stays in the walk until the answer is in.
   task raid_ask;
     input [`ERF_RC_W-1:0] kind;
     input which;
@@ -100,42 +113,7 @@ module erf_flow_decide_rebuild (
     end
   endtask
 
-  task raid_fill;
-    input from_second;
-    reg [SLOT_W-1:0] slot0;
-    reg [SLOT_W-1:0] slot1;
-    reg asked;
-    begin
-      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
-      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
-      asked = 1'b0;
-      if (!from_second) begin
-        if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
-          raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
-          asked = 1'b1;
-        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
-          raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
-          asked = 1'b1;
-        end else begin
-          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
-          rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
-        end
-      end
-      if (!asked) begin
-        if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
-          raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
-        end else if (!rec_next[`ERF_FREC_RAID_EMPTY]) begin
-          raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
-        end else begin
-          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
-          rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
-          raid_post;
-        end
-      end
-    end
-  endtask
-
-  // reads of a filled round, or the rebuilt decode once no member is left
+  // read group of the pending slots, both together when both wait
   task raid_post;
     reg [SLOT_W-1:0] slot0;
     reg [SLOT_W-1:0] slot1;
@@ -146,44 +124,45 @@ module erf_flow_decide_rebuild (
       slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
       pend0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
       pend1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
-      if (pend0 || pend1) begin
-        read_group = 1'b1;
-        group_kind = `ERF_KIND_PAGE;
-        group_fold = `ERF_FOLD_MEMBER;
-        group_own_page = 1'b1;
-        group_series = (pend0 && pend1) ? 2'd3 : 2'd0;
-        group_first = pend0 ? 5'd0 : 5'd1;
-        group_count = (pend0 && pend1) ? 5'd2 : 5'd1;
-        group_offsets = pend0 ? slot0[`ERF_RSLOT_OFFSETS] : slot1[`ERF_RSLOT_OFFSETS];
-        group_chan = pend0 ? slot0[`ERF_RSLOT_CHAN] : slot1[`ERF_RSLOT_CHAN];
-        group_die = pend0 ? slot0[`ERF_RSLOT_DIE] : slot1[`ERF_RSLOT_DIE];
-        group_buf = pend0 ? rec_next[`ERF_FREC_BUF] : rec_next[`ERF_FREC_NBUF];
-        group_chan1 = slot1[`ERF_RSLOT_CHAN];
-        group_die1 = slot1[`ERF_RSLOT_DIE];
-        group_offsets1 = slot1[`ERF_RSLOT_OFFSETS];
-        group_buf1 = rec_next[`ERF_FREC_NBUF];
-        if (pend0) begin
-          slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
-        end
-        if (pend1) begin
-          slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
-        end
-        rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
-        rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
-        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_ROUND;
-      end else begin
-        // every surviving member is folded in, so the landing buffers go back
-        drop_buffers;
-        rec_next[`ERF_FREC_RAID_FINAL] = 1'b1;
-        rec_next[`ERF_FREC_DECODED] = 1'b1;
-        decode = 1'b1;
-        decode_src_acc = 1'b1;
-        decode_llr_sel = `ERF_LLR_RAID;
-        decode_reads = 3'd1;
-        decode_defect = 2'd0;
-        decode_first = 1'b0;
-        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
+      read_group = 1'b1;
+      group_kind = `ERF_KIND_PAGE;
+      group_fold = `ERF_FOLD_MEMBER;
+      group_own_page = 1'b1;
+      group_series = (pend0 && pend1) ? 2'd3 : 2'd0;
+      group_first = pend0 ? 5'd0 : 5'd1;
+      group_count = (pend0 && pend1) ? 5'd2 : 5'd1;
+      group_offsets = pend0 ? slot0[`ERF_RSLOT_OFFSETS] : slot1[`ERF_RSLOT_OFFSETS];
+      group_chan = pend0 ? slot0[`ERF_RSLOT_CHAN] : slot1[`ERF_RSLOT_CHAN];
+      group_die = pend0 ? slot0[`ERF_RSLOT_DIE] : slot1[`ERF_RSLOT_DIE];
+      group_buf = pend0 ? rec_next[`ERF_FREC_BUF] : rec_next[`ERF_FREC_NBUF];
+      group_chan1 = slot1[`ERF_RSLOT_CHAN];
+      group_die1 = slot1[`ERF_RSLOT_DIE];
+      group_offsets1 = slot1[`ERF_RSLOT_OFFSETS];
+      group_buf1 = rec_next[`ERF_FREC_NBUF];
+      if (pend0) begin
+        slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
       end
+      if (pend1) begin
+        slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
+      end
+      rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+      rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+    end
+  endtask
+
+  // every surviving member is folded in, so the landing buffers go back and the accumulator is decoded
+  task raid_rebuilt;
+    begin
+      drop_buffers;
+      rec_next[`ERF_FREC_RAID_FINAL] = 1'b1;
+      rec_next[`ERF_FREC_DECODED] = 1'b1;
+      decode = 1'b1;
+      decode_src_acc = 1'b1;
+      decode_llr_sel = `ERF_LLR_RAID;
+      decode_reads = 3'd1;
+      decode_defect = 2'd0;
+      decode_first = 1'b0;
+      rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_DECODING;
     end
   endtask
 
@@ -206,44 +185,88 @@ module erf_flow_decide_rebuild (
       decode_output = !slot[`ERF_RSLOT_PARITY];
       rec_next[`ERF_FREC_DECODED] = 1'b1;
       slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DECODING;
-      if (which) begin
-        rec_next[`ERF_FREC_RAID_SLOT1] = slot;
-      end else begin
-        rec_next[`ERF_FREC_RAID_SLOT0] = slot;
-      end
+      raid_put(which, slot);
     end
   endtask
 
-  // a member that fails a second time ends the job
+  // A member that fails a second time is lost, and the job ends on it once no member decode is out.
   task raid_failed;
     input which;
     reg [SLOT_W-1:0] slot;
     begin
       slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
-      if (slot[`ERF_RSLOT_FAILED]) begin
-        trace(`ERF_TRC_MEMBER_FAIL);
-        end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
-      end else begin
-        slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_FAILED;
-        slot[`ERF_RSLOT_FAILED] = 1'b1;
-        if (which) begin
-          rec_next[`ERF_FREC_RAID_SLOT1] = slot;
+      slot[`ERF_RSLOT_STATE] = slot[`ERF_RSLOT_FAILED] ? `ERF_RSTATE_LOST : `ERF_RSTATE_FAILED;
+      slot[`ERF_RSLOT_FAILED] = 1'b1;
+      raid_put(which, slot);
+    end
+  endtask
+
+  // A free slot asks again as soon as its member is folded or has failed. It waits while the other slot has a read
+  // out, because the read issuer holds one group per context and the budget check must see every read counted.
+  // A pending member waits for the other slot's answer when that slot is free too, so the two go out as a pair.
+  task raid_refill;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    reg walk_empty;
+    reg free0;
+    reg free1;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      walk_empty = rec_next[`ERF_FREC_RAID_EMPTY];
+
+      // folded slots with nothing left to walk
+      if (walk_empty && (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE)) begin
+        slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+      end
+      if (walk_empty && (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE)) begin
+        slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
+      end
+      rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
+      rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+
+      free0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) || (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) ||
+          ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY) && !walk_empty);
+      free1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) || (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) ||
+          ((slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY) && !walk_empty);
+
+      if (free0 && (slot1[`ERF_RSLOT_STATE] != `ERF_RSTATE_READING)) begin
+        if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
         end else begin
-          rec_next[`ERF_FREC_RAID_SLOT0] = slot;
+          raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
         end
+      end else if (free1 && (slot0[`ERF_RSLOT_STATE] != `ERF_RSTATE_READING)) begin
+        if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
+          raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
+        end else begin
+          raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
+        end
+      end else if ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING) ||
+                   (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING)) begin
+        raid_post;
+      end else if ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY) &&
+                   (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY)) begin
+        raid_rebuilt;
       end
     end
   endtask
 
-  // The context keeps at most one decode in the decoder's queue, so a landed member waits for its partner's result.
-  // A round ends when neither slot has a read or decode out.
+  // After every rebuild event: end on a lost member, start the next member decode, then walk or read.
+  // The context keeps at most one decode in the decoder's queue, and no walk starts while an answer is due.
   task raid_settle;
     reg [`ERF_RSTATE_W-1:0] state0;
     reg [`ERF_RSTATE_W-1:0] state1;
     begin
-      if (!end_request) begin
-        state0 = rec_next[`ERF_FREC_RAID_STATE0];
-        state1 = rec_next[`ERF_FREC_RAID_STATE1];
+      state0 = rec_next[`ERF_FREC_RAID_STATE0];
+      state1 = rec_next[`ERF_FREC_RAID_STATE1];
+      if (!end_request && (((state0 == `ERF_RSTATE_LOST) && (state1 != `ERF_RSTATE_DECODING)) ||
+                           ((state1 == `ERF_RSTATE_LOST) && (state0 != `ERF_RSTATE_DECODING)))) begin
+        trace(`ERF_TRC_MEMBER_FAIL);
+        end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+      end
+
+      if (!end_request && (state0 != `ERF_RSTATE_LOST) && (state1 != `ERF_RSTATE_LOST)) begin
         if ((state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_DECODING)) begin
           if (state0 == `ERF_RSTATE_READ_IN) begin
             raid_decode(1'b0);
@@ -251,12 +274,10 @@ module erf_flow_decide_rebuild (
             raid_decode(1'b1);
           end
         end
-        state0 = rec_next[`ERF_FREC_RAID_STATE0];
-        state1 = rec_next[`ERF_FREC_RAID_STATE1];
-        if ((state0 != `ERF_RSTATE_READING) && (state0 != `ERF_RSTATE_READ_IN) &&
-            (state0 != `ERF_RSTATE_DECODING) && (state1 != `ERF_RSTATE_READING) &&
-            (state1 != `ERF_RSTATE_READ_IN) && (state1 != `ERF_RSTATE_DECODING)) begin
-          raid_fill(1'b0);
+
+        if (rec_next[`ERF_FREC_PHASE] != `ERF_PHASE_RAID_WALK) begin
+          rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_ROUND;
+          raid_refill;
         end
       end
     end
@@ -276,7 +297,8 @@ module erf_flow_decide_rebuild (
     begin
       which = rec_next[`ERF_FREC_RAID_FILL];
       slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
-      planned = which && (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING);
+      planned = which ? (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING) :
+          (rec_next[`ERF_FREC_RAID_STATE1] == `ERF_RSTATE_PENDING);
       if (!answer[`ERF_FRAID_MEMBER]) begin
         if (now == `ERF_PHASE_WAIT_RAID) begin
           case (answer[`ERF_FRAID_ANSWER])
@@ -303,8 +325,8 @@ module erf_flow_decide_rebuild (
           rec_next[`ERF_FREC_RAID_EMPTY] = 1'b1;
           slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
         end else if (!fits(used, {5'd0, planned} + 6'd1, budget)) begin
-          trace(`ERF_TRC_MEMBER_FAIL);
-          end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+          slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_LOST;
+          slot[`ERF_RSLOT_FAILED] = 1'b1;
         end else begin
           slot[`ERF_RSLOT_FAILED] = (slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED);
           slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_PENDING;
@@ -317,15 +339,9 @@ module erf_flow_decide_rebuild (
           setup_buf = which ? rec_next[`ERF_FREC_NBUF] : rec_next[`ERF_FREC_BUF];
           setup_clear = 1'b1;
         end
-        if (!end_request) begin
-          if (which) begin
-            rec_next[`ERF_FREC_RAID_SLOT1] = slot;
-            raid_post;
-          end else begin
-            rec_next[`ERF_FREC_RAID_SLOT0] = slot;
-            raid_fill(1'b1);
-          end
-        end
+        raid_put(which, slot);
+        rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_RAID_ROUND;
+        raid_settle;
       end
     end
   endtask
@@ -342,7 +358,7 @@ module erf_flow_decide_rebuild (
             rec_next[`ERF_FREC_RAID_EMPTY] = 1'b0;
             rec_next[`ERF_FREC_RAID_SLOT0] = {SLOT_W{1'b0}};
             rec_next[`ERF_FREC_RAID_SLOT1] = {SLOT_W{1'b0}};
-            raid_fill(1'b0);
+            raid_settle;
           end
         end
       end
@@ -352,16 +368,12 @@ module erf_flow_decide_rebuild (
       end
 
       `ERF_EV_RD_DONE: begin
-        if (phase == `ERF_PHASE_RAID_ROUND) begin
+        if ((phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK)) begin
           rd_slot = ev_rd_slot ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
           if (rd_slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING) begin
             if (ev_rd_status == `ERF_RDONE_OK) begin
               rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_READ_IN;
-              if (ev_rd_slot) begin
-                rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
-              end else begin
-                rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
-              end
+              raid_put(ev_rd_slot, rd_slot);
             end else begin
               raid_failed(ev_rd_slot);
             end
@@ -371,17 +383,13 @@ module erf_flow_decide_rebuild (
       end
 
       `ERF_EV_DECODE: begin
-        if (phase == `ERF_PHASE_RAID_ROUND) begin
+        if ((phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK)) begin
           rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
           dd_which = (rd_slot[`ERF_RSLOT_STATE] != `ERF_RSTATE_DECODING);
           rd_slot  = dd_which ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
           if (ev_dd_folded) begin
             rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DONE;
-            if (dd_which) begin
-              rec_next[`ERF_FREC_RAID_SLOT1] = rd_slot;
-            end else begin
-              rec_next[`ERF_FREC_RAID_SLOT0] = rd_slot;
-            end
+            raid_put(dd_which, rd_slot);
           end else begin
             raid_failed(dd_which);
           end

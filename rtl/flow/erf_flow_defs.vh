@@ -96,6 +96,7 @@
 `define ERF_RSTATE_DECODING    3'd4
 `define ERF_RSTATE_DONE        3'd5
 `define ERF_RSTATE_FAILED      3'd6
+`define ERF_RSTATE_LOST        3'd7
 
 // context phases
 `define ERF_PHASE_W           4

@@ -101,6 +101,8 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 |---|---|---|---|
 | decoder cycles per iteration, shipped code table | 576, no stall, at CIRC 64, 128 and 256 | 576 | `make test-ldpc_dec_c256` |
 | ten iterations after the last soft beat, CIRC 256 | 5,965 cycles, no stall | at most 6,400 | `make test-top_dr10_ten_iterations` |
+| lone rebuild, 4 survivors, first member read to record, CIRC 64, latency 770 | 6,202 to 6,229 cycles (7.4 member-read times of 842) | at most 6,926 | `make test-top_dr9_raid_width4_time` |
+| lone rebuild, 31 survivors, same conditions | 35,419 and 35,423 cycles (42.1 member-read times) | at most 36,626 | `make test-top_dr9_raid_width31_time` |
 | stressed pages recovered, adaptive program, CIRC 256 | 296 of 300 (98.7 %) | at least 97 % | `make targets` |
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
