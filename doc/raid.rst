@@ -191,3 +191,8 @@ grant only has to set the owned bit. Nothing reads those registers while the acc
 presents context 0 with every field zero.
 
 The fold's XOR stands between the accumulator's RAM output and its write data, one gate level deep.
+
+The refill decision sits in the flow sequencer's decision stage. In a synthesis of ``erf_flow_seq`` alone at
+``CONTEXTS`` = 32 (``make synth-unit UNIT=erf_flow_seq PARAMS=CONTEXTS=32``), the engine's worst endpoint is now a bit
+of the slot state, with 124 ps to spare at ideal wires, against 122 ps at another endpoint before the change. The engine
+grew from 25,698 to 27,856 cells.

@@ -502,7 +502,7 @@ class erf_tests;
       erf_log::error($sformatf("job 0x%04h got %0d of %0d responses", job.tag, job.responses_seen, count));
   endtask
 
-  // Abort of a rebuild with member reads outstanding, between member pairs, near its end, and while
+  // Abort of a rebuild with member reads outstanding, between member reads, near its end, and while
   // it waits for an accumulator behind two others. The waiting job's program starts with its RAID
   // step, because the two rebuilds hold every soft buffer and a first read would wait for one.
   task raid_abort();
@@ -587,7 +587,7 @@ class erf_tests;
     check_err_cause(32'h8, "after the member responses of a timed-out rebuild");
     env.apb.write(16'h0014, 32'h3F);
 
-    // the deadline falls between the first and second member pair
+    // the deadline falls between member reads
     between = clone(1, 30000);
     expect_outcome(between, 3'd5);
     env.submit(between);

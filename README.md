@@ -57,8 +57,9 @@ and `sw/erf_regs.h` gives the same fields to firmware.
   scaled minimum and doubled channel gain (`DEC_OFFSET`), pass 2 overlapping the next layer's pass 1, a column
   scoreboard, first syndrome weight during iteration 1, early escalation to the RAID step, a member mode that folds
   only good members into the accumulator, and abort within its pipeline.
-- RAID unit with the stripe map, two accumulators granted in request order, members read in pairs and each
-  hard-decoded before it is folded in, and the rebuilt page decoded as a hard input.
+- RAID unit with the stripe map, two accumulators granted in request order, members read into two landing buffers
+  that are refilled as soon as their member is folded in, each member hard-decoded before it is folded in, and the
+  rebuilt page decoded as a hard input.
 - Two-slot output buffer with CRC-32C check, AXI4 writer with one burst per page and a write-burst guard that survives a
   block reset. APB registers with PSLVERR on refused accesses, statistics counters, and a C register header in
   `sw/erf_regs.h` that `make lint` checks against the register decode and the interface document.
