@@ -205,10 +205,11 @@ and where it stands. The tests run in ``make test``.
        and only then asked for the next two, so the decoder sat idle for a member read in every round, and a member
        that failed waited for its partner before it was read again.
      - A landing buffer asks for its next member as soon as its own member is folded in or has failed, and reads it
-       while the other buffer's member decodes. It waits only while the other buffer's read is out, because the read
-       issuer holds one read group per context and the budget check must count every earlier read. A member lost for
-       good ends the job once the other buffer's member decode has returned, so the record does not depend on how the
-       reads raced. The step checker's rule that no buffer is read while it waits for a decode is now kept per buffer.
+       while the other buffer's member decodes. It waits while the other buffer's read is out, because the read issuer
+       holds one read group per context and the budget check must count every earlier read, and it walks on to no new
+       member while the other buffer's member is on its second try. A member lost for good ends the job once the other
+       buffer's member decode has returned, so the decode count does not depend on how the reads raced. The step
+       checker's rule that no buffer is read while it waits for a decode is now kept per buffer.
      - ``top_dr9_raid_width4_time`` and ``top_dr9_raid_width31_time`` (rebuild time against the specification's
        figure), every other rebuild test, ``top_raid_full_load``
      - passes

@@ -698,7 +698,8 @@ Each rebuild holds one of two accumulators, which it takes in request order. It 
 keeps them until its last member has been folded in. Members are read as page reads at the retry-state offsets of the
 member's own die (zero while ``TABLE_VALID`` bit 5 is clear), one into each landing buffer. The first two are read
 together. After that a landing buffer is read again as soon as its member has been folded in or has failed, unless the
-other buffer's read is still out, in which case it waits for that read to end. Two buffers that become free together
+other buffer's read is still out, in which case it waits for that read to end. A failed member is read again before
+any new member, and no new member is read while another is on its second try. Two buffers that become free together
 are read together again. Member reads are
 classified as erased or all-zero with the same limits as the job's own page. A member read that ends in fail status, a
 short or long packet, or an erased or all-zero page fails the member.
@@ -710,9 +711,9 @@ A member counts when its decode converges and, except for the parity member, its
 of 144 cycles XOR the corrected codeword into the accumulator. A member that fails is read once more if the budget allows.
 A member that fails twice, or that cannot be read again within the budget, ends the job as uncorrectable, *RAID member*,
 and the trace records result 12. The job ends once the decoder has returned the result of any member decode of the job
-that is running, so that decode counts in the record. When the lost member is neither one of the first two members nor
-the last of the walk, the job may or may not have read the member walked after it, so its read count depends on the
-order in which reads and decodes finished. A member bitmap keeps each member from counting twice.
+that is running, so that decode counts in the record. The job has read every member before the lost one in the walk and
+may have read members after it, depending on the order in which reads and decodes finished, so its read count is not
+fixed. A member bitmap keeps each member from counting twice.
 
 When every surviving member is in, the accumulator is decoded as a hard input (each cell's bin is its accumulator bit,
 with one read) with LLR table 4, no defect slot and the step's iteration limit. A converged decode with a good CRC is

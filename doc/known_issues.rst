@@ -68,8 +68,8 @@ Test and model weaknesses
        buffer may read its next member while a failed member is read again, so the model cannot give the member read
        count of a rebuild that meets a member failing twice. The model leaves that count out when the member comes after
        the first two, and the hand-written cases place such a member last in the walk. A member that fails its decode
-       twice after the first two could even let the other buffer read a member that the model never reads, and no case
-       has one.
+       twice can even let the other buffer read a member that the model never reads, because the other buffer may walk
+       on while the member waits for its first decode. No case has one.
    * - Random top-level test
      - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
        test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the

@@ -44,9 +44,11 @@ A rebuild, step by step
    144 cycles that sends every decided column to the accumulator. The member's output slot only carried the CRC check
    and is handed back after the fold. The decode result reports whether the member was folded.
 9. A slot asks for its next member as soon as its own member has been folded in or has failed, and that read goes out
-   alone while the other slot's member decodes. The slot waits only while the other slot has a read out, because the
-   read issuer holds one read group per context and the budget check must see every earlier read counted. When both
-   slots are free at the same time, the first answer waits for the second and the two reads go out as a pair again.
+   alone while the other slot's member decodes. The slot waits while the other slot has a read out, because the read
+   issuer holds one read group per context and the budget check must see every earlier read counted. A failed member
+   is asked for before a new one, and no new member is walked while the other slot's member is on its second try, so a
+   rebuild that loses a member reads nothing more. When both slots are free at the same time, the first answer waits
+   for the second and the two reads go out as a pair again.
 10. When the walk is empty and no slot holds a failed member, the landing buffers go back and the decoder reads the
     accumulator as a hard page with table 4. A good result is written to DRAM and the job completes as rebuilt.
 
@@ -194,5 +196,8 @@ The fold's XOR stands between the accumulator's RAM output and its write data, o
 
 The refill decision sits in the flow sequencer's decision stage. In a synthesis of ``erf_flow_seq`` alone at
 ``CONTEXTS`` = 32 (``make synth-unit UNIT=erf_flow_seq PARAMS=CONTEXTS=32``), the engine's worst endpoint is now a bit
-of the slot state, with 124 ps to spare at ideal wires, against 122 ps at another endpoint before the change. The engine
-grew from 25,698 to 27,856 cells.
+of the slot state, reached from the budget compare of a member answer through the refill decision, with 43 ps to spare
+at ideal wires. Before the change the engine's worst endpoint was the generation update, with 122 ps. Two steps keep
+the refill decision short. The read group fields are set whether or not the group goes out, and a member answer that
+no longer fits the budget ends the job itself when no member decode is out. The engine grew from 25,698 to 27,265
+cells.

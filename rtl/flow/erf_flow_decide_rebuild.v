@@ -113,10 +113,14 @@ module erf_flow_decide_rebuild (
     end
   endtask
 
-  // read group of the pending slots, both together when both wait
-  task raid_post;
+  // Read group fields of the pending slots, both together when both wait. They are set whether or not the group
+  // goes out, which keeps the refill decision off their path, since the issuer reads them only with the group.
+  task raid_group;
+    // a read takes only the state, channel, die and offsets of a slot
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [SLOT_W-1:0] slot0;
     reg [SLOT_W-1:0] slot1;
+    /* verilator lint_on UNUSEDSIGNAL */
     reg pend0;
     reg pend1;
     begin
@@ -124,7 +128,6 @@ module erf_flow_decide_rebuild (
       slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
       pend0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
       pend1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING);
-      read_group = 1'b1;
       group_kind = `ERF_KIND_PAGE;
       group_fold = `ERF_FOLD_MEMBER;
       group_own_page = 1'b1;
@@ -139,10 +142,21 @@ module erf_flow_decide_rebuild (
       group_die1 = slot1[`ERF_RSLOT_DIE];
       group_offsets1 = slot1[`ERF_RSLOT_OFFSETS];
       group_buf1 = rec_next[`ERF_FREC_NBUF];
-      if (pend0) begin
+    end
+  endtask
+
+  // reads of the pending slots go out
+  task raid_post;
+    reg [SLOT_W-1:0] slot0;
+    reg [SLOT_W-1:0] slot1;
+    begin
+      slot0 = rec_next[`ERF_FREC_RAID_SLOT0];
+      slot1 = rec_next[`ERF_FREC_RAID_SLOT1];
+      read_group = 1'b1;
+      if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING) begin
         slot0[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
       end
-      if (pend1) begin
+      if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING) begin
         slot1[`ERF_RSLOT_STATE] = `ERF_RSTATE_READING;
       end
       rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
@@ -201,13 +215,26 @@ module erf_flow_decide_rebuild (
     end
   endtask
 
+  // a member on its second try, from its first failure until it is folded in or lost
+  function retrying;
+    input failed;
+    input [`ERF_RSTATE_W-1:0] state;
+    begin
+      retrying = failed && (state != `ERF_RSTATE_DONE) && (state != `ERF_RSTATE_EMPTY);
+    end
+  endfunction
+
   // A free slot asks again as soon as its member is folded or has failed. It waits while the other slot has a read
   // out, because the read issuer holds one group per context and the budget check must see every read counted.
+  // A failed member is asked for first, and no new member is walked while the other slot's member is on its second
+  // try, so a rebuild that loses a member has read nothing past it that it did not already hold.
   // A pending member waits for the other slot's answer when that slot is free too, so the two go out as a pair.
   task raid_refill;
     reg [SLOT_W-1:0] slot0;
     reg [SLOT_W-1:0] slot1;
     reg walk_empty;
+    reg reading0;
+    reg reading1;
     reg free0;
     reg free1;
     begin
@@ -224,24 +251,23 @@ module erf_flow_decide_rebuild (
       end
       rec_next[`ERF_FREC_RAID_SLOT0] = slot0;
       rec_next[`ERF_FREC_RAID_SLOT1] = slot1;
+      raid_group;
 
-      free0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) || (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) ||
+      reading0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING);
+      reading1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING);
+      free0 = (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) ||
           ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY) && !walk_empty);
-      free1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) || (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) ||
+      free1 = (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_DONE) ||
           ((slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_EMPTY) && !walk_empty);
 
-      if (free0 && (slot1[`ERF_RSLOT_STATE] != `ERF_RSTATE_READING)) begin
-        if (slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
-          raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
-        end else begin
-          raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
-        end
-      end else if (free1 && (slot0[`ERF_RSLOT_STATE] != `ERF_RSTATE_READING)) begin
-        if (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) begin
-          raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
-        end else begin
-          raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
-        end
+      if ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) && !reading1) begin
+        raid_ask(`ERF_RC_REPEAT, 1'b0, slot0[`ERF_RSLOT_INDEX]);
+      end else if ((slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED) && !reading0) begin
+        raid_ask(`ERF_RC_REPEAT, 1'b1, slot1[`ERF_RSLOT_INDEX]);
+      end else if (free0 && !reading1 && !retrying(slot1[`ERF_RSLOT_FAILED], slot1[`ERF_RSLOT_STATE])) begin
+        raid_ask(`ERF_RC_NEXT, 1'b0, {MEMBER_W{1'b0}});
+      end else if (free1 && !reading0 && !retrying(slot0[`ERF_RSLOT_FAILED], slot0[`ERF_RSLOT_STATE])) begin
+        raid_ask(`ERF_RC_NEXT, 1'b1, {MEMBER_W{1'b0}});
       end else if ((slot0[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING) ||
                    (slot1[`ERF_RSLOT_STATE] == `ERF_RSTATE_PENDING)) begin
         raid_post;
@@ -294,11 +320,14 @@ module erf_flow_decide_rebuild (
     reg which;
     reg [SLOT_W-1:0] slot;
     reg planned;
+    reg other_decoding;
     begin
       which = rec_next[`ERF_FREC_RAID_FILL];
       slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
       planned = which ? (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING) :
           (rec_next[`ERF_FREC_RAID_STATE1] == `ERF_RSTATE_PENDING);
+      other_decoding = which ? (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_DECODING) :
+          (rec_next[`ERF_FREC_RAID_STATE1] == `ERF_RSTATE_DECODING);
       if (!answer[`ERF_FRAID_MEMBER]) begin
         if (now == `ERF_PHASE_WAIT_RAID) begin
           case (answer[`ERF_FRAID_ANSWER])
@@ -325,8 +354,15 @@ module erf_flow_decide_rebuild (
           rec_next[`ERF_FREC_RAID_EMPTY] = 1'b1;
           slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
         end else if (!fits(used, {5'd0, planned} + 6'd1, budget)) begin
-          slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_LOST;
-          slot[`ERF_RSLOT_FAILED] = 1'b1;
+          // End the job here when no member decode is out, rather than through the settle step, to keep the
+          // budget compare off the longer path into the generation update.
+          if (other_decoding) begin
+            slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_LOST;
+            slot[`ERF_RSLOT_FAILED] = 1'b1;
+          end else begin
+            trace(`ERF_TRC_MEMBER_FAIL);
+            end_job(`ERF_OUT_UNCORR, `ERF_RSN_RAID_MEMBER);
+          end
         end else begin
           slot[`ERF_RSLOT_FAILED] = (slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_FAILED);
           slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_PENDING;
