@@ -251,8 +251,9 @@ The frame stops at the first of these events.
 
 Steps with a negative index do not exist and count as flipping nothing. After a no-progress stop the decisions are those
 after step ``i G + G - 1``, because no later step could change them. The outcome is taken from the final syndrome
-whatever rule stopped the frame, so a frame can stop at the cap with a zero syndrome made by the last step and still
-be corrected. Frames that do not enter the core report stop rule 0 and zero iterations.
+whatever rule stopped the frame. When several rules meet at one step, the zero-syndrome rule wins, so a frame whose
+last step before the cap makes the syndrome zero reports stop rule 1 and is corrected. Frames that do not enter the core
+report stop rule 0 and zero iterations.
 
 The threshold schedule has 32 entries of 3 bits. Its reset value, the default schedule, is given with ``SCHEDULE`` below.
 
@@ -417,8 +418,8 @@ A frame *leaves* when the last beat of its output packet is accepted. The statis
 Writes to ``SCHEDULE`` and ``COLUMN`` are accepted only while ``CTRL.ENABLE`` is 0 and ``STATUS.EMPTY`` is 1. Otherwise
 they are refused with ``ERR_CAUSE.TABLE_REFUSED`` and change nothing. Reads of both windows are always answered.
 
-The default schedule is ``4, 4, 4, 4, 4, 4, 4, 4, 3, 3, 3, ...``: threshold 4 for the first eight iterations and 3 for the
-rest. Section *Choice of D and the default schedule* gives the model study behind it.
+The default schedule is ``4, 3, 3, 3, ...``: threshold 4 for iteration 0 and 3 for the rest. Section *Choice of D and
+the default schedule* gives the model study behind it.
 
 Reset
 -----
@@ -441,4 +442,104 @@ tables, and it may write them only while no frame is inside.
 Choice of D and the default schedule
 ------------------------------------
 
-This section is completed by the model study.
+We chose both with the bit-exact model of the core at Z = 256 and a cap of 20 (``python3 -m erf_model hd study``,
+about five minutes on two processes). Every point decodes the same 300 codewords with independent bit errors, drawn
+from seeds of their own, apart from those of the block's targets. A frame fails when its final decisions differ from
+the codeword sent. Each cell gives the failed frames and the mean iterations.
+
+.. list-table:: Threshold schedules at D = 6, 300 codewords per point
+   :header-rows: 1
+
+   * - schedule
+     - 1e-3
+     - 2e-3
+     - 3e-3
+     - 4e-3
+     - frames over 3 iterations at 1e-3
+   * - 4 for eight iterations, then 3
+     - 0 / 8.35
+     - 1 / 9.74
+     - 3 / 10.67
+     - 7 / 12.34
+     - 90.3 %
+   * - 4 for two iterations, then 3
+     - 0 / 2.93
+     - 1 / 3.74
+     - 3 / 4.67
+     - 7 / 6.34
+     - 11.7 %
+   * - 4, then 3
+     - 0 / 2.03
+     - 1 / 2.77
+     - 2 / 3.69
+     - 6 / 5.39
+     - 0.3 %
+   * - 3
+     - 0 / 1.99
+     - 1 / 3.06
+     - 3 / 5.16
+     - 121 / 12.21
+     - 0.3 %
+   * - 5, 4, then 3
+     - 0 / 3.03
+     - 1 / 3.77
+     - 2 / 4.69
+     - 6 / 6.39
+     - 12.0 %
+   * - 4, 3 for nine iterations, then 2
+     - 0 / 2.03
+     - 1 / 2.82
+     - 1 / 3.76
+     - 12 / 5.83
+     - 0.3 %
+   * - 4
+     - 271 / 2.80
+     - 300 / 3.01
+     - 300 / 3.02
+     - 300 / 3.03
+     - 0 %
+
+Two errors on one check have energy 3, and at 1e-3 nearly every codeword of Z = 256 holds such a pair. Every iteration
+held at threshold 4 therefore adds an iteration to almost every frame, and a schedule that stays at 4 fails nearly
+all of them. The schedule of threshold 4 for eight iterations averaged 8.35 iterations at 1e-3, more than twice what
+the line rate allows. Threshold 3 from the first iteration is slightly faster at 1e-3 but flips correct cells once
+errors crowd, and it fails 40 % of the frames at 4e-3.
+
+The default schedule is 4 for iteration 0 and 3 after it. We ran it against constant 3 once more on 1,000 codewords
+per rate. Both failed 2 frames of 1,000 at 2e-3, so both meet the correction target. At 1e-3 the default took 2.06
+iterations on average and constant 3 took 1.95, and at 2e-3 they took 2.79 and 3.11. We accept the 0.11 iterations,
+about 4 core cycles per codeword at 1e-3, for a frame error rate ten times lower at 4e-3, where every failed frame
+becomes a recovery job. A codeword arrives every 144 cycles and takes 36 cycles per iteration plus D in the core, so
+the mean must stay below 3.8 iterations. With the default schedule no frame of the 300 at 1e-3 took more than four.
+
+.. list-table:: Stale window D with the default schedule, 300 codewords per point
+   :header-rows: 1
+
+   * - D
+     - 1e-3
+     - 2e-3
+     - 3e-3
+   * - 1
+     - 0 / 1.98
+     - 1 / 2.60
+     - 2 / 3.42
+   * - 2
+     - 0 / 1.99
+     - 1 / 2.63
+     - 2 / 3.46
+   * - 4
+     - 0 / 2.01
+     - 1 / 2.69
+     - 2 / 3.60
+   * - 6
+     - 0 / 2.03
+     - 1 / 2.77
+     - 2 / 3.69
+   * - 8
+     - 0 / 2.04
+     - 1 / 2.84
+     - 3 / 3.85
+
+D = 6 costs 0.05 iterations at 1e-3 against D = 1 and fails no more frames up to 3e-3, so D stays at 6, the depth that
+the core's pipeline needs at 450 MHz. These figures come from the model alone. The RTL's own measurements are those of
+the block's targets, on other seeds.

@@ -26,7 +26,7 @@
 `define ERF_HD_SCHED_ENTRIES  32
 `define ERF_HD_SCHED_W        96
 `define ERF_HD_ITER_CAP_RESET 5'd20
-`define ERF_HD_SCHED_RESET    {{24{3'd3}}, {8{3'd4}}}
+`define ERF_HD_SCHED_RESET    {{31{3'd3}}, 3'd4}
 
 // limits and counts
 `define ERF_HD_TAG_W          16
