@@ -115,6 +115,34 @@ ELAB_TARGETS := $(foreach b,$(ELAB_BUILDS),elab-build-$(b))
 ELAB_COMMON_TARGETS := elab-build-common elab-build-common-asap7
 
 # ---------------------------------------------------------------------------------------------------------------------
+# hard decoder: lint and elaboration of erf_hd_top at each circulant size, and the macro build at the layout's size
+
+HD_TOP := erf_hd_top
+HD_LIST := rtl/hd/erf_hd.f
+HD_ASAP7_LIST := rtl/hd/erf_hd_asap7.f
+HD_CIRCS := 64 128 256
+HD_ASAP7_CIRC := 64
+HD_BUILDS := $(addprefix hd-c,$(HD_CIRCS)) hd-asap7
+
+hd_params = CIRC=$(if $(filter hd-asap7,$(1)),$(HD_ASAP7_CIRC),$(patsubst hd-c%,%,$(1)))
+hd_lists = $(HD_LIST) $(if $(filter hd-asap7,$(1)),$(HD_ASAP7_LIST))
+
+$(foreach b,$(HD_BUILDS),$(eval $(call lint_rules,$(b),$(HD_TOP),$(call hd_lists,$(b)),$(call hd_params,$(b)),)))
+$(foreach b,$(HD_BUILDS),$(eval $(call elab_rule,$(b),$(HD_TOP),$(HD_LIST),$(call hd_params,$(b)),$(filter hd-asap7,$(b)),)))
+
+HD_LINT_TARGETS := $(foreach b,$(HD_BUILDS),lint-verilator-$(b) lint-slang-$(b))
+HD_ELAB_TARGETS := $(foreach b,$(HD_BUILDS),elab-build-$(b))
+LINT_TARGETS += $(HD_LINT_TARGETS)
+ELAB_TARGETS += $(HD_ELAB_TARGETS)
+
+.PHONY: lint-hd elab-hd
+lint-hd: $(HD_LINT_TARGETS)
+	@echo "lint: hard decoder builds clean"
+
+elab-hd: $(HD_ELAB_TARGETS)
+	@echo "elab: hard decoder builds clean"
+
+# ---------------------------------------------------------------------------------------------------------------------
 # simulation: one run per test and seed, judged by tools/judge_test.sh
 
 ALL_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
