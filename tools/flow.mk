@@ -251,8 +251,10 @@ COV_DIR := $(BUILD)/coverage
 COV_UNITS := flow io soft cal ldpc raid bus top common
 COV_LIMIT := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
-# the known-failing tests stay out, since a failed run fails the report
-COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING),$(TOP_TESTS)) $(filter ldpc_dec%,$(UNIT_TESTS))
+# The known-failing tests stay out, since a failed run fails the report. The hard decoder's block tests stay out
+# until its own units join COV_UNITS with their cover points, because three Verilator builds of its core at CIRC 64,
+# 128 and 256 would add about a quarter hour of CPU time to every run.
+COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING) hd_%,$(TOP_TESTS)) $(filter ldpc_dec%,$(UNIT_TESTS))
 
 # Lint messages are the lint target's business, so here they are printed and do not stop the build. Runs start
 # from zero rather than a random state, because Verilator gives $past the current value in the first cycle, which
