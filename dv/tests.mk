@@ -61,5 +61,11 @@ include dv/tests_ldpc.mk
 # threshold calibration unit tests
 include dv/tests_cal.mk
 
+# hard decoder unit tests
+include dv/tests_hd.mk
+
 # top-level tests
 include dv/tests_top.mk
+
+# the hard decoder's known-failing block tests join the list that tests_top.mk starts
+KNOWN_FAILING += $(HD_KNOWN_FAILING)
