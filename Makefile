@@ -10,7 +10,7 @@ include tools/flow.mk
 .PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets
 
 # Units whose mutants run in CI: every unit
-MUTANT_UNITS ?= bus cal common flow io ldpc raid soft top
+MUTANT_UNITS ?= bus cal common flow hd io ldpc raid soft top
 MUTANT_JOBS ?= 4
 
 help:
