@@ -3,7 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second review of the plan later added the cases R2-1 to R2-5, and a review of the documents for the
-scaled and fine decoder arithmetic added DA-1 to DA-7. A review of the rebuild rate added RB-1. Each
+scaled and fine decoder arithmetic added DA-1 to DA-7. A review of the rebuild rate added RB-1, and the review of the hard decoder's plan added HD-1 to HD-5. Each
 row gives the failing case, its severity, the fix now in the design or the reason for none, the test or run that covers it,
 and where it stands. The tests run in ``make test``.
 
@@ -212,4 +212,50 @@ and where it stands. The tests run in ``make test``.
        checker's rule that no buffer is read while it waits for a decode is now kept per buffer.
      - ``top_dr9_raid_width4_time`` and ``top_dr9_raid_width31_time`` (rebuild time against the specification's
        figure), every other rebuild test, ``top_raid_full_load``
+     - passes
+   * - HD-1
+     - high
+     - The hard decoder's no-progress stop looked only at the next threshold. Two errors on one check each have energy
+       3, so with a schedule of 4, 4, 4, 4, 3 the frame stopped after two flip-free iterations at 4 as uncorrectable,
+       although iteration 4 at threshold 3 corrects both. At 1e-3 most frames hold such a pair.
+     - The frame stops for no progress only when its threshold is no higher than every schedule entry from the next
+       iteration up to the cap.
+     - Model case of the hold-then-drop schedule (``make test-model``), core vectors (``hd_core_c64``, ``hd_core_c128``,
+       ``hd_core_c256``) and ``hd_top_hd1_stop_rules``
+     - passes
+   * - HD-2
+     - medium
+     - Reading the 16 parity columns after the 128 information columns held the drain 147 cycles per frame against one
+       arrival every 144, so the input fell below line rate with no errors at all.
+     - The output reads the parity beats through the banks that the information reads leave idle, so the difference
+       counts are final with the last information beat and the drain holds its buffer 128 cycles plus its pipeline.
+     - ``hd_top_hd2_line_rate_clean_c256`` and ``hd_top_hd2_line_rate_c256`` (input always valid, output always ready,
+       at least 99 % of cycles take a beat; both measured 100 % over 24 codewords)
+     - passes
+   * - HD-3
+     - medium
+     - The zero test looked at the syndrome before a commit, so a zero made by the last group's commit was never seen and
+       a correct word was reported uncorrectable. As written, a 4,096-input OR gated the commit enables in its own cycle.
+     - Every commit applies. The zero test after a commit is made from registered values and registered before the next
+       commit needs it, which it squashes with every later commit. The outcome comes from the final syndrome whatever
+       rule stopped the frame, and the zero-syndrome rule wins over the cap at the same step.
+     - Core vector ``zero_at_cap`` (``hd_core_c64``), ``hd_top_hd3_last_group`` and the core checker's assertion of no
+       commit after the zero commit. The proof and the full-size synthesis of the core are not run yet.
+     - passes in simulation
+   * - HD-4
+     - medium
+     - One 576 x 12 table memory was read by the core (16 entries per cycle) and by the input (4 per beat) in the same
+       cycle.
+     - The column table is held in flops by core group, with its own registered read port for the core and for the
+       input.
+     - ``hd_top_hd4_busy`` (48 frames with input and core busy on different frames)
+     - passes
+   * - HD-5
+     - medium
+     - A reset of the block alone in mid-packet let the producer's next beat start a bogus packet, and left a cut output
+       packet that misframed every later packet at a beat-counting consumer.
+     - Both streams carry a first-beat flag. After reset the input drops beats until a flagged beat, and an output
+       packet cut by a reset is never finished. The specification states what a reset of the block does.
+     - ``hd_top_hd5_reset_in``, ``hd_top_hd5_reset_out``, ``hd_top_hd5_reset_out_streaming``,
+       ``hd_top_hd5_reset_random``, each with an access and an input beat in the first cycle after reset
      - passes

@@ -3,7 +3,8 @@ Known issues
 
 This list holds every feature not yet built, every target missed, every failing test or proof and every weakness found
 by a probe or by reasoning. Each line gives the reason. Release 1.0 has every feature of the requirements and no known
-data corruption or hang. The targets it misses are listed with their best figures.
+data corruption or hang. The targets it misses are listed with their best figures. The hard decoder, the
+repository's second block, is listed in its own section at the end.
 
 Features not built
 ------------------
@@ -126,3 +127,49 @@ Test and model weaknesses
        opcode numbers are checked at single points by static assertions in a C file, or not at all. The bus walk
        reads ``STATUS`` only while the block is idle, checks the reset of ``CYCLE`` within 16 cycles, and writes
        only the first and last word of each table window.
+
+Hard decoder
+------------
+
+The hard decoder's specification, model, RTL and tests are in place, and every one of its tests passes. Its closure
+work has not started, so the items below are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - Targets
+     - Not measured. The 1,000-codeword line-rate and correction runs, the frame error rate and iterations from 1e-3 to
+       6e-3 beside the belief-propagation decoder, and the latency bound of 32 + 36 I cycles have no make target yet.
+       The CI tests ``hd_top_hd2_line_rate_c256`` and ``hd_top_hd2_line_rate_clean_c256`` check the line rate on 24
+       codewords only. The default schedule and D come from the model study in the specification, not from the RTL.
+   * - Coverage
+     - The block's units are not in ``make coverage``, and its block tests stay out of the coverage runs
+       (``tools/flow.mk``) to save three Verilator builds. One hand run of the block tests under the coverage build
+       reached 658 of 668 lines and 194 of 200 branches of ``rtl/hd``, and missed the core checker's cover point of a
+       start in the cycle after a done.
+   * - Proofs
+     - None yet. The ring of roles, exactly one in-order output packet per input packet and no change after the
+       zero-syndrome commit are checked by concurrent assertions in simulation only.
+   * - Synthesis and layout
+     - Not in ``make synth`` or ``make pnr``. Unit synthesis runs during design gave 254,422 cells for the core and
+       307,770 for the frame buffers at CIRC 64, because each bank of 2,304 bits stays in flops below the RAM
+       wrapper's 4,096-bit limit. Both far exceed what a unit at the layout size should be, and neither was laid out.
+   * - Mutant rows
+     - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
+   * - Register header
+     - The block has no C register header in ``sw/`` yet, and its register tests take the addresses from the
+       specification.
+   * - Core tests
+     - The core vectors had no case that separates a no-progress window of G + D - 1 steps from G + D, the schedule
+       entry at the cap from the ones below it, or a stop at ``i + 1 <= cap`` from ``i + 1 < cap``. Hand-made faults of
+       each kind passed the core test. Extra vectors made from the model caught all three, but they are not committed.
+   * - Input ready
+     - That ``s_cw_tready`` never depends on ``s_cw_tvalid`` holds by the input unit's construction, and no assertion
+       or proof checks it. A flagged beat that ends an open packet is accepted and may wait inside the input with
+       ``s_cw_tready`` low until the open packet is handed over.
+   * - Counters
+     - Saturation of the statistics counters is checked only with forced values in the register unit test, and
+       ``BEATS`` saturating at 0xFFFF is not tested.
