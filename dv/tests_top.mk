@@ -133,4 +133,5 @@ top-cases:
 	    >> $(TOP_CASES)/model.log 2>&1 || { cat $(TOP_CASES)/model.log; echo "top-cases: decodes of $$name failed"; exit 1; }; \
 	done
 
-$(foreach t,$(TOP_TESTS),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))
+# The hard decoder's block tests read their committed cases directly.
+$(foreach t,$(filter-out hd_%,$(TOP_TESTS)),$(foreach s,$($(t)_SEEDS),$(eval sim-$(t)-$(s): top-cases)))

@@ -71,6 +71,58 @@ from the one `syn/config.mk` and `syn/erf.sdc`, signed off at the slow and the f
 proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
 [doc/known_issues.rst](doc/known_issues.rst) lists the targets that are missed with everything else that is open.
 
+## Hard decoder
+
+The repository holds a second block, `erf_hd_top`, the main read path's hard LDPC decoder on the same code. Every
+codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
+bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
+uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new and has not been through its closure
+work: its targets are not measured yet, and it has no proofs, coverage report, synthesis or layout runs
+([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
+
+```
+    APB4                                   codewords in (AXIS 256)            information bits out (AXIS 256)
+     |                                              |                                  ^  status record in TUSER
++----v----------+  column table  +------------------v--+                     +---------+---------+
+| erf_hd_regs   |--------------->| erf_hd_in           |  beats, both arrays | erf_hd_out        |
+| settings,     |  +-----------+ | framing, ones count,|-------+             | CRC-32C, changed- |
+| schedule,     |->|erf_hd_    | | arrival syndrome    |       |             | cell counts,      |
+| statistics    |  |coltab     | +----------+----------+       |             | record            |
++---------------+  +-----+-----+            | handover         |             +---------^---------+
+                         |       +----------v------------------v----------+           | drain reads
+                         +------>| erf_hd_frames                          |-----------+
+                          groups | four buffers in a ring of roles:       |
+                                 | fill, wait, decode, drain              |
+                                 +----------------+-----------------------+
+                                                  | group reads, decision commits
+                                          +-------v---------+
+                                          | erf_hd_core     |
+                                          | 1,024 cells per |
+                                          | cycle, syndrome |
+                                          | in flops        |
+                                          +-----------------+
+```
+
+Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-exact reference model:
+
+- APB4 registers with PSLVERR: identifier, build parameters, enable refused without a loaded code table, the column
+  table and the 32-entry threshold schedule written only while the block is disabled and empty, iteration cap up to
+  31, erased and all-zero limits, error causes with a mask and `irq`, and statistics by outcome, iterations, input
+  stall, output hold and dropped beats.
+- Input at 256 bits per cycle with no idle cycle between packets, a first-beat flag and resynchronization after reset,
+  short and long packets, ones counts for erased and all-zero pages, and the arrival syndrome built with rotators as
+  the beats arrive.
+- Four frame buffers that take the roles fill, wait, decode and drain in input order, and a frame that needs no
+  decoding passing the core.
+- Bit-flip core of 1,024 cells per cycle (36 cycles per iteration at CIRC 256) with the syndrome in flops, a stale
+  window of 6 steps, the zero-syndrome stop with later commits squashed, the no-progress stop over the rest of the
+  schedule, and the iteration cap.
+- Output of one information beat per cycle with the parity read through idle banks, CRC-32C at 256 bits per cycle,
+  counts of cells changed 0 to 1 and 1 to 0, and the status record on the last beat.
+- The block's tests run in `make test`, its lint and elaboration at all three sizes in `make lint` and `make elab`, and
+  its 16 mutant rows in `make mutants`. The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units
+  in [doc/hd_units.rst](doc/hd_units.rst) and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
+
 ## Building and testing
 
 The checks run with `make`. The tool commands, their versions and which tool runs each step are in
@@ -88,6 +140,7 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 |---|---|
 | [doc/interface.rst](doc/interface.rst) | ports, registers, tables, descriptors, records, reset, decoding rules |
 | [doc/units.rst](doc/units.rst) | signals between the units |
+| [doc/hd_interface.rst](doc/hd_interface.rst), [doc/hd_units.rst](doc/hd_units.rst) | the hard decoder's ports, registers, rules and units |
 | [doc/calibration_rules.rst](doc/calibration_rules.rst) | integer rules of soft reads, sweep, fit and LLR calibration |
 | [doc/design_review.rst](doc/design_review.rst) | design-review findings, their fixes and covering tests |
 | [doc/known_issues.rst](doc/known_issues.rst) | open items, missed targets and failing tests |
