@@ -163,9 +163,12 @@ work has not started, so the items below are open.
      - The block has no C register header in ``sw/`` yet, and its register tests take the addresses from the
        specification.
    * - Core tests
-     - The core vectors had no case that separates a no-progress window of G + D - 1 steps from G + D, the schedule
-       entry at the cap from the ones below it, or a stop at ``i + 1 <= cap`` from ``i + 1 < cap``. Hand-made faults of
-       each kind passed the core test. Extra vectors made from the model caught all three, but they are not committed.
+     - At every CIRC the core vectors hold a case for each edge of the no-progress rule, and the generator refuses a
+       case that the faulty rule would reproduce. ``window_edge_g`` at group g = G - D separates a window of G + D - 1
+       steps from G + D, ``hold_to_cap`` a check that also weighs the schedule entry at the cap, and
+       ``quiet_at_cap_1`` a stop at ``i + 1 <= cap`` from ``i + 1 < cap``. Each fault, applied by hand to a copy of the
+       core control, passed the core tests with the earlier vectors and now fails ``hd_core_c64``, ``hd_core_c128``
+       and ``hd_core_c256`` on its own case alone. Nothing is open here.
    * - Input ready
      - That ``s_cw_tready`` never depends on ``s_cw_tvalid`` holds by the input unit's construction, and no assertion
        or proof checks it. A flagged beat that ends an open packet is accepted and may wait inside the input with

@@ -52,6 +52,47 @@ def lone_error(core, group, avoid=()):
     raise SystemExit("no lone cell")
 
 
+def replay_stop(trace, schedule, cap, groups, window, past_cap, last):
+    """Stop rule and iterations over a step trace of (flips, weight), for a no-progress rule of window steps that
+    weighs the entries up to cap + past_cap - 1 and may stop while i + 1 < cap + last."""
+    for iteration in range(cap):
+        end = (iteration + 1) * groups
+        for step in range(iteration * groups, end):
+            if trace[step][1] == 0:
+                return hd.STOP_ZERO, iteration + 1
+        quiet = not any(flips for flips, _ in trace[max(0, end - window):end])
+        rest = schedule[iteration + 1:cap + past_cap]
+        if quiet and iteration + 1 < cap + last and all(schedule[iteration] <= later for later in rest):
+            return hd.STOP_STUCK, iteration + 1
+    return hd.STOP_CAP, cap
+
+
+def separates(core, schedule, cap, *faults):
+    """Check that the case's stop differs from what each named fault of the no-progress rule gives.
+
+    A faulty rule can run past a true no-progress stop. No later step can flip a cell then, so the trace is carried on
+    quiet to the cap.
+    """
+    window = core.groups + core.stale
+    rules = {
+        "true": (window, 0, 0),
+        "window_short": (window - 1, 0, 0),
+        "window_long": (window + 1, 0, 0),
+        "cap_entry": (window, 1, 0),
+        "cap_last": (window, 0, 1),
+    }
+
+    def check(result):
+        wanted = (result.stop, result.iterations)
+        trace = list(result.trace)
+        if result.stop == hd.STOP_STUCK:
+            trace += [(0, result.weight)] * (cap * core.groups - len(trace))
+        if replay_stop(trace, schedule, cap, core.groups, *rules["true"]) != wanted:
+            return False
+        return all(replay_stop(trace, schedule, cap, core.groups, *rules[fault]) != wanted for fault in faults)
+    return check
+
+
 def cases_for(z):
     """(name, table id, cap, schedule, received, check) of every case; check tests the result, or is None."""
     core = hd.Core(z)
@@ -106,6 +147,19 @@ def cases_for(z):
     word[lone_error(core, 0, avoid=pair)] = 1
     cases.append(("no_progress_window", 0, 10, CONSTANT_FOUR, word,
                   lambda r: r.stop == hd.STOP_STUCK and r.iterations == 2))
+
+    # edges of the no-progress rule
+    pair = pair_on_one_check(core, 1)
+    for group, fault in ((groups - hd.STALE - 1, "window_long"), (groups - hd.STALE, "window_short")):
+        word = zero_word()
+        word[list(pair)] = 1
+        word[lone_error(core, group, avoid=pair)] = 1
+        cases.append((f"window_edge_{group}", 0, 10, CONSTANT_FOUR, word,
+                      separates(core, CONSTANT_FOUR, 10, fault)))
+    word = zero_word()
+    word[list(pair)] = 1
+    cases.append(("hold_to_cap", 0, 4, HOLD_THEN_DROP, word, separates(core, HOLD_THEN_DROP, 4, "cap_entry")))
+    cases.append(("quiet_at_cap_1", 0, 1, CONSTANT_FOUR, word, separates(core, CONSTANT_FOUR, 1, "cap_last")))
 
     # cap, threshold 5 and 0 entries, thresholds that never flip
     received, _ = hd_channel.frame(z, seed, 0.02)
