@@ -19,19 +19,24 @@ Targets
    * - target
      - what it checks
    * - ``make lint``
-     - Verilator and slang lint of ``erf_top`` in every shipped build (see below), and the compile check of the
-       register header. Any message fails the build.
+     - Verilator and slang lint of ``erf_top`` in every shipped build (see below), of the hard decoder ``erf_hd_top``
+       at CIRC 64, 128 and 256 and in its macro build at CIRC 64, and the compile check of the register header. Any
+       message fails the build.
+   * - ``make lint-hd``, ``make elab-hd``
+     - the lint and elaboration builds of the hard decoder alone
    * - ``make lint-regs-header``
      - the compile check of the register header alone (see below)
    * - ``make lint-common``
      - the same lint of the common blocks under ``erf_common_top``, with flops and with ASAP7 macros
    * - ``make elab``
      - synthesis reads the whole design and refuses latches, combinational loops, undriven nets and nets with
-       several drivers, in the default, all-low, twelve-context and macro builds
+       several drivers, in the default, all-low, twelve-context and macro builds, and the hard decoder at its three
+       sizes and in its macro build
    * - ``make elab-common``
      - the same check of the common blocks
    * - ``make test``
-     - every unit and top-level test in ``dv/tests.mk`` on all its seeds, and the reference model's self-test
+     - every unit and top-level test in ``dv/tests.mk`` on all its seeds, the hard decoder's unit and block tests of
+       ``dv/tests_hd.mk`` among them, and the reference model's self-test
    * - ``make test-unit``
      - the unit tests only
    * - ``make test-model``
