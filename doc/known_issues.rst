@@ -87,9 +87,9 @@ Test and model weaknesses
        the generator checks on every run that the committed draw still qualifies.
    * - Bounded and conditional proofs
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. That proof
-       leaves budget cuts free but still makes an assumption about the other units' answers (next row). The proof of
-       M025 holds at CIRC 64 with the defect RAMs' read data left free. The mutant script no longer builds the
-       miters behind the proofs of M006 and M025, so those two cannot be rerun. One mutant row is waived (M015).
+       leaves budget cuts free but still makes an assumption about the other units' answers (next row). The eqy proof
+       of M025 holds at CIRC 64 with the defect RAMs as black boxes, whose read data is free but the same in both
+       designs. One mutant row is waived (M015).
    * - Weaknesses found by the proofs
      - Not reachable with the documented handshakes, so not fixed. The sequencer's proof leaves budget cuts free but
        still assumes that the other units answer with the current generation only between a job's job event and its

@@ -38,7 +38,8 @@ Configuration bus
    cfg_rdata              unit -> regs   32      valid with cfg_ready
    cfg_error              unit -> regs   1       valid with cfg_ready, gives PSLVERR
 
-A unit answers every request exactly once, also for addresses in its window that hold nothing (with ``cfg_error``).
+A unit answers every request exactly once, also for addresses in its window that hold nothing (with ``cfg_error``). An
+answer to a write, or one with ``cfg_error``, carries zero ``cfg_rdata``.
 
 Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_map`` owns the LLR tables and defect bitmaps;
 ``erf_thr_cal`` owns the bias table; ``erf_ldpc_dec`` owns both code-table windows; ``erf_raid`` owns the stripe map

@@ -422,13 +422,17 @@ def run(args):
 
 # equivalence
 
-def design_read(folder, top, params):
+def design_read(folder, top, params, blackboxes):
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
-    return "read_slang %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (
-        includes, " ".join("-G %s" % p for p in params), top,
-        " ".join(os.path.join(folder, f) for f in files), top)
+    # A black box is turned inside out: its inputs become outputs of the module, which are compared, and its
+    # outputs become inputs, which both designs share.
+    boxes = "".join(" --blackboxed-module %s" % name for name in blackboxes)
+    evert = "expose -evert %s\n" % " ".join("t:%s" % name for name in blackboxes) if blackboxes else ""
+    return "read_slang %s %s%s --top %s %s\nprep -top %s\n%smemory_map\nopt -fast\n" % (
+        includes, " ".join("-G %s" % p for p in params), boxes, top,
+        " ".join(os.path.join(folder, f) for f in files), top, evert)
 
 
 def prove(args):
@@ -457,11 +461,12 @@ def prove(args):
             # only ports and registers are matched, for a fault that changes internal nets alone
             ports = re.search(r"^\s*module\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", source, re.M | re.S).group(1)
             match = "\n[match *]\nnodefault\n%s\ngold-match /.*_reg.*/\n" % "\n".join(
-                "gold-match %s" % name for name in re.findall(r"\b([A-Za-z_]\w*)\b", ports))
+                "gold-match %s" % name for name in re.findall(r"\b([A-Za-z_]\w*)\b", ports) + args.match)
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
             handle.write("[gold]\n%s\n[gate]\n%s%s%s\n[strategy sat]\nuse sat\ndepth %d\n" % (
-                design_read(ROOT, top, args.params), design_read(os.path.join(folder, "gate"), top, args.params),
+                design_read(ROOT, top, args.params, args.blackbox),
+                design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox),
                 match, "\n[collect *]\ngroup *\n" if args.whole else "", args.depth))
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
                                 capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
@@ -495,6 +500,10 @@ def main():
     parse_prove = commands.add_parser("prove", help="prove rows equivalent to the design with eqy")
     parse_prove.add_argument("--ids", required=True, help="comma-separated row ids")
     parse_prove.add_argument("--params", nargs="*", default=[], help="parameters of the module, as NAME=VALUE")
+    parse_prove.add_argument("--blackbox", nargs="*", default=[],
+                             help="modules kept as black boxes, whose outputs are then free in both designs")
+    parse_prove.add_argument("--match", nargs="*", default=[],
+                             help="further names or /regexes/ matched with --ports-only, such as black-box ports")
     parse_prove.add_argument("--depth", type=int, default=20, help="induction depth of each partition")
     parse_prove.add_argument("--jobs", type=int, default=1)
     parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")

@@ -10,6 +10,10 @@ module erf_bus_regs_checker (
     input logic pslverr,
     input logic [31:0] prdata,
     input logic [5:0] cfg_valid,
+    input logic cfg_write,
+    input logic [5:0] cfg_ready,
+    input logic [5:0] cfg_error,
+    input logic [6*32-1:0] cfg_rdata,
     input logic [5:0] err_cause,
     input logic [5:0] err_mask,
     input logic irq
@@ -19,12 +23,23 @@ module erf_bus_regs_checker (
   logic setup_seen;
   logic first_access;
   logic cfg_open;
+  logic stray_rdata;
 
   assign access = psel && penable;
   assign first_access = access && setup_seen;
 
   always @(posedge clk) begin
     setup_seen <= psel && !penable;
+  end
+
+  // unit answer with data on a write or an error
+  always_comb begin
+    stray_rdata = 1'b0;
+    for (int unit = 0; unit < 6; unit++) begin
+      if (cfg_ready[unit] && (cfg_write || cfg_error[unit]) && cfg_rdata[unit*32+:32] != 32'd0) begin
+        stray_rdata = 1'b1;
+      end
+    end
   end
 
   // request sent and not yet answered
@@ -71,6 +86,9 @@ module erf_bus_regs_checker (
   assert property (@(posedge clk) disable iff (rst) cfg_valid != 6'd0 |=> cfg_valid == 6'd0)
   else $error("erf_regs: request longer than one cycle");
 
+  assert property (@(posedge clk) disable iff (rst) !stray_rdata)
+  else $error("erf_regs: unit answered a write or an error with read data");
+
   // interrupt
   assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> irq == |($past(err_cause) & $past(err_mask)))
   else $error("erf_regs: irq does not follow the masked causes");
@@ -88,6 +106,10 @@ bind erf_regs erf_bus_regs_checker u_erf_bus_regs_checker (
     .pslverr  (s_apb_pslverr),
     .prdata   (s_apb_prdata),
     .cfg_valid({cfg_valid_flow, cfg_valid_llr, cfg_valid_cal, cfg_valid_dec, cfg_valid_stats, cfg_valid_raid}),
+    .cfg_write(cfg_write_reg),
+    .cfg_ready({cfg_ready_flow, cfg_ready_llr, cfg_ready_cal, cfg_ready_dec, cfg_ready_stats, cfg_ready_raid}),
+    .cfg_error({cfg_error_flow, cfg_error_llr, cfg_error_cal, cfg_error_dec, cfg_error_stats, cfg_error_raid}),
+    .cfg_rdata({cfg_rdata_flow, cfg_rdata_llr, cfg_rdata_cal, cfg_rdata_dec, cfg_rdata_stats, cfg_rdata_raid}),
     .err_cause(err_cause_reg),
     .err_mask (err_mask_reg),
     .irq      (irq)
