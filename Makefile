@@ -15,7 +15,8 @@ MUTANT_JOBS ?= 4
 
 help:
 	@echo "make lint         lint every shipped build of erf_top and compile the register header's checks"
-	@echo "make lint-regs-header  compile sw/erf_regs.h with its static checks and the register map test's C file"
+	@echo "make lint-regs-header  compile sw/erf_regs.h and sw/erf_hd_regs.h with their static checks and the register"
+	@echo "                  map tests' C files"
 	@echo "make lint-common  lint the common blocks under their own top"
 	@echo "make elab         check erf_top for latches, loops, undriven and multiply driven nets"
 	@echo "make elab-common  the same for the common blocks"
@@ -37,13 +38,16 @@ help:
 lint: $(LINT_TARGETS) lint-regs-header
 	@echo "lint: all builds clean"
 
-# The header must compile as C99 and pass its static checks. Its values are checked against the specification and
-# the design by the register map test.
+# The headers must compile as C99 and pass their static checks. Their values are checked against the specification
+# and the design by the register map tests.
 lint-regs-header:
 	@mkdir -p $(BUILD)/lint
 	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -Isw -c dv/check_regs_header.c \
 	  -o $(BUILD)/lint/check_regs_header.o
 	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -c $(TOP_CSRC) -o $(BUILD)/lint/erf_regs_header.o
+	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -Isw -c dv/check_hd_regs_header.c \
+	  -o $(BUILD)/lint/check_hd_regs_header.o
+	@cd $(ROOT) && $(CC) -std=c99 -Wall -Wextra -Werror -c $(HD_TB_CSRC) -o $(BUILD)/lint/erf_hd_regs_header.o
 	@echo "lint: register header clean"
 
 lint-common: $(LINT_COMMON_TARGETS)

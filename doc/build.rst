@@ -25,7 +25,7 @@ Targets
    * - ``make lint-hd``, ``make elab-hd``
      - the lint and elaboration builds of the hard decoder alone
    * - ``make lint-regs-header``
-     - the compile check of the register header alone (see below)
+     - the compile checks of both register headers alone (see below)
    * - ``make lint-common``
      - the same lint of the common blocks under ``erf_common_top``, with flops and with ASAP7 macros
    * - ``make elab``
@@ -154,6 +154,10 @@ The values themselves are checked by the top-level test ``top_register_map``, wh
 DPI-C, compares them with the specification typed into the test and walks every register, counter and table window
 over APB at the header's addresses. The section Register map of the top-level testbench document describes it, with
 the faults that were put into copies of the header to show that it fails on them.
+
+The hard decoder's header ``sw/erf_hd_regs.h`` is checked in the same two ways: ``make lint`` compiles
+``dv/check_hd_regs_header.c`` and ``dv/tb_hd/erf_hd_regs_header.c``, and the block tests ``hd_top_register_map_c64``
+and ``hd_top_register_map_c256`` read it through DPI-C (section Register map of ``dv/tb_hd/README.rst``).
 
 File lists
 ----------

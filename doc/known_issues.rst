@@ -160,8 +160,12 @@ work has not started, so the items below are open.
    * - Mutant rows
      - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
    * - Register header
-     - The block has no C register header in ``sw/`` yet, and its register tests take the addresses from the
-       specification.
+     - ``sw/erf_hd_regs.h`` is checked by ``hd_top_register_map_c64`` and ``hd_top_register_map_c256``, which see
+       only the macros that ``dv/tb_hd/erf_hd_regs_header.c`` lists, so a macro added to the header is unchecked
+       until it is listed there too. The bus walk reads ``STATUS`` only with the block empty, so the count of frames
+       inside is seen at 0 alone, and it sends one short all-zero packet, so on the bus the record fields other than
+       ``TAG``, ``OUTCOME`` and ``BEATS`` are seen at 0 only. Their positions are checked in the header against the
+       specification. The other block tests still take their addresses from the specification.
    * - Core tests
      - At every CIRC the core vectors hold a case for each edge of the no-progress rule, and the generator refuses a
        case that the faulty rule would reproduce. ``window_edge_g`` at group g = G - D separates a window of G + D - 1

@@ -74,19 +74,21 @@ hd_regs_c256_SEEDS := 1
 hd_regs_c256_PARAMS := CIRC=256
 
 # Block tests of erf_hd_top. Each runs one model case from dv/tests/cases through the block testbench, with the
-# input gaps and output backpressure that its plusargs set.
+# input gaps and output backpressure that its plusargs set, or with no case the test that TEST names.
 HD_TB_FILES := dv/tb_hd/erf_hd_tb.f
+HD_TB_CSRC := dv/tb_hd/erf_hd_regs_header.c
 HD_GAPPED := IN_GAP=30 OUT_READY=70
 HD_STREAMING := IN_GAP=0 OUT_READY=100
 
-# $(1) test name, $(2) case, $(3) plusargs, $(4) seeds, $(5) CIRC
+# $(1) test name, $(2) case or nothing, $(3) plusargs, $(4) seeds, $(5) CIRC
 define hd_top_test
 TOP_TESTS += $(1)
 $(1)_FILES := $$(HD_TB_FILES)
+$(1)_CSRC := $$(HD_TB_CSRC)
 $(1)_TOP := erf_hd_tb_top
 $(1)_DUT := erf_hd_top
 $(1)_SEEDS := $(4)
-$(1)_PLUSARGS := CASE_DIR=dv/tests/cases/hd_$(2) $(3)
+$(1)_PLUSARGS := $(if $(2),CASE_DIR=dv/tests/cases/hd_$(2)) $(3)
 $(1)_PARAMS := CIRC=$(5)
 $(1)_TIMEOUT := 300
 endef
@@ -119,6 +121,9 @@ $(eval $(call hd_top_test,hd_top_random_c128,random_c128,$(HD_GAPPED),1 2,128))
 # line rate at CIRC 256, input always valid and output always ready: at least 99 % of cycles take a beat
 $(eval $(call hd_top_test,hd_top_hd2_line_rate_c256,line_rate_c256,$(HD_STREAMING) LINE_RATE_MIN=99,1,256))
 $(eval $(call hd_top_test,hd_top_hd2_line_rate_clean_c256,line_rate_clean_c256,$(HD_STREAMING) LINE_RATE_MIN=99,1,256))
+
+# the register header sw/erf_hd_regs.h against the specification, then every register at the header's addresses
+$(foreach c,64 256,$(eval $(call hd_top_test,hd_top_register_map_c$(c),,TEST=register_map,1,$(c))))
 
 # Block tests that fail for a reason in the known issues. make test runs them and prints their results apart.
 HD_KNOWN_FAILING :=

@@ -2,6 +2,7 @@
 `timescale 1ns / 1ps
 
 package erf_hd_tb_pkg;
+  `include "erf_hd_regs_header.svh"
   `include "erf_hd_tb_util.svh"
   `include "erf_hd_tb_case.svh"
   `include "erf_hd_tb_apb.svh"
@@ -9,4 +10,5 @@ package erf_hd_tb_pkg;
   `include "erf_hd_tb_sink.svh"
   `include "erf_hd_tb_scoreboard.svh"
   `include "erf_hd_tb_env.svh"
+  `include "erf_hd_tb_register_map.svh"
 endpackage

@@ -66,8 +66,10 @@ module erf_hd_tb_top;
   end
 
   erf_hd_tb_env env;
+  erf_hd_tb_register_map register_map;
 
   initial begin
+    string test;
     string case_dir;
     string reset_at;
     string inject;
@@ -80,6 +82,7 @@ module erf_hd_tb_top;
 
     // The simulator's own seed sets the timing unless +SEED names one.
     if (!$value$plusargs("SEED=%d", seed)) seed = longint'($urandom);
+    if (!$value$plusargs("TEST=%s", test)) test = "";
     if (!$value$plusargs("CASE_DIR=%s", case_dir)) case_dir = "";
     if (!$value$plusargs("IN_GAP=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("GAP_MAX=%d", gap_max)) gap_max = 4;
@@ -87,8 +90,8 @@ module erf_hd_tb_top;
     if (!$value$plusargs("RESET_AT=%s", reset_at)) reset_at = "now";
     if (!$value$plusargs("INJECT=%s", inject)) inject = "";
     if (!$value$plusargs("LINE_RATE_MIN=%d", line_rate_min)) line_rate_min = 0;
-    $display("[tb] case %s CIRC %0d seed %0d input gaps %0d %% output ready %0d %% reset at %s inject '%s'", case_dir,
-             CIRC, seed, gap_percent, ready_percent, reset_at, inject);
+    $display("[tb] test '%s' case %s CIRC %0d seed %0d input gaps %0d %% output ready %0d %% reset at %s inject '%s'",
+             test, case_dir, CIRC, seed, gap_percent, ready_percent, reset_at, inject);
 
     env = new(ctl, apb, cw_in, cw_out, CIRC, seed);
     env.source.gap_percent = gap_percent;
@@ -99,7 +102,20 @@ module erf_hd_tb_top;
     env.line_rate_min = line_rate_min;
 
     passed = 0;
-    if (case_dir != "" && env.load(case_dir)) begin
+    if (test == "register_map") begin
+      register_map = new(env, ctl, CIRC);
+      env.apb.idle();
+      env.source.idle();
+      fork
+        env.sink.run();
+      join_none
+      repeat (4) @(posedge clk);
+      ctl.rst <= 1'b0;
+      register_map.run();
+      passed = 1;
+    end else if (test != "") begin
+      erf_hd_tb_log::error({"unknown TEST ", test});
+    end else if (case_dir != "" && env.load(case_dir)) begin
       env.start();
       repeat (4) @(posedge clk);
       ctl.rst <= 1'b0;

@@ -108,7 +108,8 @@ Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-e
 - APB4 registers with PSLVERR: identifier, build parameters, enable refused without a loaded code table, the column
   table and the 32-entry threshold schedule written only while the block is disabled and empty, iteration cap up to
   31, erased and all-zero limits, error causes with a mask and `irq`, and statistics by outcome, iterations, input
-  stall, output hold and dropped beats.
+  stall, output hold and dropped beats, all given to firmware by the C register header `sw/erf_hd_regs.h`, which the
+  register test reads.
 - Input at 256 bits per cycle with no idle cycle between packets, a first-beat flag and resynchronization after reset,
   short and long packets, ones counts for erased and all-zero pages, and the arrival syndrome built with rotators as
   the beats arrive.
