@@ -243,6 +243,13 @@ synth-one:
 	@if [ -z "$(UNIT)" ]; then echo "make synth-unit needs UNIT=module, and PARAMS=\"NAME=VALUE ...\" if any"; exit 1; fi
 	$(call run_synth,$(UNIT_DIR),$(UNIT),$(LIST),$(PARAMS))
 
+# the hard decoder at full size, in a run of its own
+HD_SYNTH_PARAMS := CIRC=256
+
+.PHONY: synth-hd
+synth-hd:
+	$(call run_synth,$(BUILD)/synth/$(HD_TOP),$(HD_TOP),$(HD_LIST),$(HD_SYNTH_PARAMS))
+
 # ---------------------------------------------------------------------------------------------------------------------
 # coverage: Verilator builds each testbench with line, branch and user coverage, runs every top-level test and the
 # decoder tests on their seeds, and coverage_report.py reads the merged data per unit
