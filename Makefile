@@ -27,8 +27,9 @@ help:
 	@echo "make formal       prove the properties in dv/formal"
 	@echo "make targets      stressed-set recovery, reads and latency of the adaptive and static programs (not in CI)"
 	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
-	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
+	@echo "make synth        synthesize the full-size design and the hard decoder for ASAP7 and summarize them"
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
+	@echo "make synth-hd     synthesize the hard decoder alone at CIRC 256"
 	@echo "make timing-doc   write the results of the last make synth into doc/timing.rst"
 	@echo "make pnr          lay out every unit at CIRC 64, prove it, and run the top's netlist (not in CI)"
 	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
@@ -76,7 +77,10 @@ mutants:
 	  echo "mutants: no unit has joined yet (MUTANT_UNITS is empty), so nothing was checked"; exit 1; fi
 	@cd $(ROOT) && $(PYTHON) dv/mutants/mutate.py run --units $(call commas,$(MUTANT_UNITS)) --jobs $(MUTANT_JOBS)
 
-synth: synth-full
+# Both blocks are synthesized even if the first fails.
+synth:
+	@status=0; $(MAKE) --no-print-directory synth-full || status=1; \
+	  $(MAKE) --no-print-directory synth-hd || status=1; exit $$status
 
 synth-unit: synth-one
 

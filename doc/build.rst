@@ -56,12 +56,14 @@ Targets
        (see ``dv/mutants/mutants.rst``)
    * - ``make synth``
      - synthesizes the full-size ``erf_top`` for ASAP7 at the slow corner and summarizes area, RAM macros and the
-       worst paths per unit
+       worst paths per unit, then does the same for the hard decoder
    * - ``make synth-unit UNIT=module``
      - the same for one module, with ``PARAMS="NAME=VALUE ..."`` and, for a module that ``rtl/erf.f`` does not
        list yet, ``LIST="file lists"``
+   * - ``make synth-hd``
+     - the hard decoder's part of ``make synth`` alone, ``erf_hd_top`` at ``CIRC`` 256
    * - ``make timing-doc``
-     - rewrites the results in ``doc/timing.rst`` from the reports of the last ``make synth``
+     - rewrites the results of ``erf_top`` in ``doc/timing.rst`` from the reports of the last ``make synth``
    * - ``make pnr``
      - synthesizes, lays out, checks and proves every unit at ``CIRC`` 64, and runs the synthesized top at gate level
        (see the layout document). It runs outside CI and took about an hour on four threads.

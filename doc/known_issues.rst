@@ -154,9 +154,12 @@ work has not started, so the items below are open.
      - None yet. The ring of roles, exactly one in-order output packet per input packet and no change after the
        zero-syndrome commit are checked by concurrent assertions in simulation only.
    * - Synthesis and layout
-     - Not in ``make synth`` or ``make pnr``. Unit synthesis runs during design gave 254,422 cells for the core and
-       307,770 for the frame buffers at CIRC 64, because each bank of 2,304 bits stays in flops below the RAM
-       wrapper's 4,096-bit limit. Both far exceed what a unit at the layout size should be, and neither was laid out.
+     - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. One run gave 456,193
+       cells, 92,915 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 147 ps in the layout
+       estimate and by 92 ps with ideal clocks, with no path changed (Timing, section Hard decoder). It is not in
+       ``make pnr`` and was not laid out. At CIRC 64, the layout size, each frame buffer bank of 2,304 bits stays in
+       flops below the RAM wrapper's 4,096-bit limit, and unit synthesis runs during design gave 307,770 cells for
+       the frame buffers and 254,422 for the core, far more than a unit at the layout size should be.
    * - Mutant rows
      - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
    * - Register header

@@ -381,3 +381,91 @@ check of the job and grant heads in the same way, would be the next steps. These
 The issuer path through ``rg_valid`` to the arbiter mask showed -47 ps in the run after the stop was fixed and met by
 34 ps in the final run, where the worst endpoint of ``u_issue`` is a channel count. The allocator path is among the
 paths we fixed above.
+
+Hard decoder
+------------
+
+``make synth-hd`` synthesizes the hard decoder ``erf_hd_top`` at ``CIRC`` 256 in a run of its own, with the
+libraries, macros and constraints of the runs above. ``make synth`` starts it after the run of ``erf_top``. The
+constraints of ``syn/erf.sdc`` name only ``clk`` and the reset ports, so they apply to the decoder's ports as they are
+(``s_apb_*``, ``s_cw_*``, ``m_cw_*`` and ``irq`` take the input and output delays, and ``rst`` is cut). At this size
+each frame buffer bank holds 36 words of 256 bits, which is over the 4,096-bit limit, so the 32 banks become
+fakeregfile tiles. Every other array stays in flops.
+
+One run of ``make synth-hd`` gave the figures below. Each row is one unit instance of ``erf_hd_top``, and the slack
+is that of its worst endpoint with ideal clocks and wires by fan-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - cells
+     - area (um\ :sup:`2`)
+     - RAM macros
+     - worst slack (ps)
+     - worst endpoint
+   * - ``u_coltab``
+     - ``erf_hd_coltab``
+     - 32,845
+     - 4,721
+     - 0
+     - 741
+     - ``u_coltab/rd_entry_reg[11]``
+   * - ``u_core``
+     - ``erf_hd_core``
+     - 282,995
+     - 38,782
+     - 0
+     - 799
+     - ``u_core/u_count.g_level[3].sum_reg[11]``
+   * - ``u_frames``
+     - ``erf_hd_frames``
+     - 66,178
+     - 39,404
+     - 128
+     - 746
+     - write address of a frame buffer tile, from ``u_in/valid_b_reg``
+   * - ``u_in``
+     - ``erf_hd_in``
+     - 52,964
+     - 6,904
+     - 0
+     - 614
+     - ``u_in/syndrome_reg[781]``
+   * - ``u_out``
+     - ``erf_hd_out``
+     - 18,328
+     - 2,690
+     - 0
+     - 625
+     - ``u_out/u_flips.up_total_reg[15]``
+   * - ``u_regs``
+     - ``erf_hd_regs``
+     - 2,744
+     - 364
+     - 0
+     - 92
+     - ``u_regs/count_reg[231]``
+   * - (top)
+     - ``erf_hd_top``
+     - 139
+     - 49
+     - 0
+     - -
+     -
+   * - total
+     -
+     - 456,193
+     - 92,915
+     - 128
+     - 92
+     - ``u_regs/count_reg[231]``
+
+The RAM macros are 128 fakeregfile_64x64 tiles, four for each bank. The design holds 60,261 registers. The layout
+estimate meets the 2,222 ps clock by 147 ps, and its latest path runs from ``u_in/valid_b_reg`` to the write data of
+a frame buffer tile. With ideal clocks and wires by fan-out the total negative slack is 0.
+
+No path failed, so no RTL was changed. The worst endpoint is a 32-bit statistics counter of the register unit, whose
+saturating add ends in a carry that selects all 32 bits, and that net counts unbuffered in the ideal timing.
+``syn/erf.sdc`` holds the decoder's only timing exception, the reset cut described above.
