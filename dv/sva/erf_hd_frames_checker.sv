@@ -25,6 +25,7 @@ module erf_hd_frames_checker #(
     input logic out_leave,
     input logic [`ERF_HD_FRAMES_W-1:0] frames_inside,
     input logic [1:0] next_buffer,
+    input logic [1:0] fill_write_buffer,
     input logic fill_busy,
     input logic [1:0] fill_buffer,
     input logic wait_busy,
@@ -91,6 +92,72 @@ module erf_hd_frames_checker #(
     assert property (@(posedge clk) disable iff (rst) holders[b] <= 1)
     else $error("erf_hd_frames: buffer %0d held by %0d roles", b, holders[b]);
   end
+
+  // Frames counted at each step of the ring. Frame n is the n-th packet started after reset, so it fills buffer
+  // n mod 4 and is the n-th handed over, moved to decode, drained and released.
+  logic [2:0] starts;
+  logic [2:0] hands;
+  logic [2:0] moves;
+  logic [2:0] drains;
+  logic [2:0] releases;
+  logic core_running;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      starts <= '0;
+      hands <= '0;
+      moves <= '0;
+      drains <= '0;
+      releases <= '0;
+      core_running <= 1'b0;
+    end else begin
+      starts <= starts + 3'(start);
+      hands <= hands + 3'(hand_take);
+      moves <= moves + 3'(wait_go);
+      drains <= drains + 3'(drain_take);
+      releases <= releases + 3'(drain_release);
+      core_running <= core_start || (core_running && !core_done);
+    end
+  end
+
+  // one frame per role, nothing lost or duplicated
+  assert property (@(posedge clk) disable iff (rst) starts - hands == 3'(fill_busy))
+  else $error("erf_hd_frames: %0d frames started, %0d handed over, fill role busy %b", starts, hands, fill_busy);
+
+  assert property (@(posedge clk) disable iff (rst) hands - moves == 3'(wait_busy))
+  else $error("erf_hd_frames: %0d frames handed over, %0d moved on, wait role busy %b", hands, moves, wait_busy);
+
+  assert property (@(posedge clk) disable iff (rst) moves - drains == 3'(decode_busy))
+  else $error("erf_hd_frames: %0d frames decoded, %0d drained, decode role busy %b", moves, drains, decode_busy);
+
+  assert property (@(posedge clk) disable iff (rst) drains - releases == 3'(drain_busy))
+  else $error("erf_hd_frames: %0d frames drained, %0d released, drain role busy %b", drains, releases, drain_busy);
+
+  // each role on the buffer of its own frame
+  assert property (@(posedge clk) disable iff (rst) next_buffer == starts[1:0] &&
+                   (!fill_busy || fill_buffer == hands[1:0]) && (!wait_busy || wait_buffer == moves[1:0]) &&
+                   (!decode_busy || decode_buffer == drains[1:0]) && (!drain_busy || drain_buffer == releases[1:0]))
+  else $error("erf_hd_frames: a role holds a buffer other than its frame's");
+
+  // array ports
+  assert property (@(posedge clk) disable iff (rst) start |-> fill_write_buffer == starts[1:0])
+  else $error("erf_hd_frames: packet %0d started in buffer %0d", starts, fill_write_buffer);
+
+  assert property (@(posedge clk) disable iff (rst) fill_wr_en && fill_busy && !start |->
+                   fill_write_buffer == hands[1:0])
+  else $error("erf_hd_frames: beat of the open frame written to buffer %0d", fill_write_buffer);
+
+  assert property (@(posedge clk) disable iff (rst) core_rd_en || core_wr_en |-> decode_buffer == drains[1:0])
+  else $error("erf_hd_frames: core access to buffer %0d", decode_buffer);
+
+  assert property (@(posedge clk) disable iff (rst) (|out_rd_en) |-> drain_buffer == releases[1:0])
+  else $error("erf_hd_frames: output read from buffer %0d", drain_buffer);
+
+  assert property (@(posedge clk) disable iff (rst) drain_take |-> decode_buffer == drains[1:0])
+  else $error("erf_hd_frames: frame %0d drained from buffer %0d", drains, decode_buffer);
+
+  assert property (@(posedge clk) disable iff (rst) core_start |-> wait_go && !core_running)
+  else $error("erf_hd_frames: core started on a frame not entering decode, or while running");
 
   // A role takes a frame only when it is free or hands its own on in the same cycle, so no role ever holds two.
   assert property (@(posedge clk) disable iff (rst) start |-> !fill_busy || hand_take)
@@ -195,36 +262,37 @@ endmodule
 bind erf_hd_frames erf_hd_frames_checker #(
     .CIRC(CIRC)
 ) u_erf_hd_frames_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .fill_free    (fill_free),
-    .fill_wr_en   (fill_wr_en),
-    .start        (start),
-    .hand_valid   (hand_valid),
-    .hand_ready   (hand_ready),
-    .hand_record  (hand_record),
-    .core_idle    (core_idle),
-    .core_start   (core_start),
-    .core_rd_en   (core_rd_en),
-    .core_wr_en   (core_wr_en),
-    .core_done    (core_done),
-    .drain_valid  (drain_valid),
-    .drain_ready  (drain_ready),
-    .drain_record (drain_record),
-    .out_rd_en    (out_rd_en),
-    .drain_release(drain_release),
-    .out_leave    (out_leave),
-    .frames_inside(frames_inside),
-    .next_buffer  (next_buffer_reg),
-    .fill_busy    (fill_busy_reg),
-    .fill_buffer  (fill_buffer_reg),
-    .wait_busy    (wait_busy_reg),
-    .wait_buffer  (wait_buffer_reg),
-    .wait_go      (wait_go),
-    .decode_busy  (decode_busy_reg),
-    .decode_buffer(decode_buffer_reg),
-    .decode_done  (decode_done_reg),
-    .decode_record(decode_record_reg),
-    .drain_busy   (drain_busy_reg),
-    .drain_buffer (drain_buffer_reg)
+    .clk              (clk),
+    .rst              (rst),
+    .fill_free        (fill_free),
+    .fill_wr_en       (fill_wr_en),
+    .start            (start),
+    .hand_valid       (hand_valid),
+    .hand_ready       (hand_ready),
+    .hand_record      (hand_record),
+    .core_idle        (core_idle),
+    .core_start       (core_start),
+    .core_rd_en       (core_rd_en),
+    .core_wr_en       (core_wr_en),
+    .core_done        (core_done),
+    .drain_valid      (drain_valid),
+    .drain_ready      (drain_ready),
+    .drain_record     (drain_record),
+    .out_rd_en        (out_rd_en),
+    .drain_release    (drain_release),
+    .out_leave        (out_leave),
+    .frames_inside    (frames_inside),
+    .next_buffer      (next_buffer_reg),
+    .fill_write_buffer(fill_write_buffer),
+    .fill_busy        (fill_busy_reg),
+    .fill_buffer      (fill_buffer_reg),
+    .wait_busy        (wait_busy_reg),
+    .wait_buffer      (wait_buffer_reg),
+    .wait_go          (wait_go),
+    .decode_busy      (decode_busy_reg),
+    .decode_buffer    (decode_buffer_reg),
+    .decode_done      (decode_done_reg),
+    .decode_record    (decode_record_reg),
+    .drain_busy       (drain_busy_reg),
+    .drain_buffer     (drain_buffer_reg)
 );
