@@ -402,6 +402,13 @@ every task ends in PASS, so a time-out or an undecided induction fails.
        context that owes one and always finds room, a context is not freed while it owes one, a job ends once, and a
        budget cut reaches the decision stage only for a running job whose step has reads out, all through ``rst``
      - BMC, depth 18 from reset
+   * - ``erf_hd_frames``
+     - CIRC 64, arrays left out, syndrome weight free
+     - each role holds one frame and each buffer one role, each busy role holds the buffer of its own frame, so the
+       roles keep ring order, every frame handed over is drained exactly once, in handover order and from the buffer
+       it was filled in, the fill, core and output ports reach the buffer of the frame in their role, and the core
+       starts only on the frame entering decode
+     - PDR, unbounded
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
 a quarantined tag with busy low, and never more reads of a channel than were issued on it. That the channel count
@@ -447,6 +454,55 @@ once both fired, and the testbench saw a job completed twice. A small testbench 
 second slot while the first slot's result was pending. The buffer refused it and granted the slot after the handover,
 and with the old grant test the checker's second-grant assertion fired.
 
+The hard decoder's frame buffers are checked for their ring of roles alone. The store of arrays is a black box,
+because the roles steer it by buffer index and never read it, and the syndrome weight is cut free, so a waiting frame
+may skip the core or enter it in any cycle. The wrapper numbers the frames from reset: frame n fills buffer n mod 4,
+and counts of starts, handovers, moves to decode, drains and releases tell which frame each role should hold. The
+input starts a packet only on ``fill_free`` and over an open frame only when it hands that frame over in the same
+cycle, and holds a handover offer unchanged until it is taken. The core reads, writes and finishes only between its
+start and its done, and the output reads and releases only the frame it took. ``core_idle``, ``drain_ready``,
+``out_leave``, the records and the core results are free. Each record is drained with the tag it was handed over
+with, which the wrapper keeps per frame.
+
+Each assertion of that proof was shown to fail on at least one fault, each planted alone in a copy of
+``erf_hd_frames`` and run with ``abc --keep-going pdr``, which reports every assertion that fails. All eleven copies
+failed. Nine of them, all but the record and drain-buffer faults, were also run in ``hd_frames_c64`` with seed 1 and
+failed there, and between them they fired every concurrent assertion that the bound checker gained with this proof.
+In the copy whose drain ignores a busy drain role, the drain handshake assertion stopped the test first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - assertions that failed
+   * - ``hand_ready`` without the free wait role
+     - wait count, buffers of wait, decode and drain, five of the six buffer pairs, core and output ports, drained tag
+       and buffer
+   * - ``next_buffer_reg`` stepping by 2
+     - next buffer, buffers of all four roles, three buffer pairs, both fill ports, core and output ports, drained
+       buffer
+   * - ``drain_valid`` without the free drain role
+     - drain count, drain buffer, output port
+   * - waiting record taken on ``hand_valid`` instead of the handover
+     - drained tag
+   * - drain role taking the wait buffer
+     - drain buffer, the wait and drain and the decode and drain buffer pairs, output port
+   * - core started for a frame that skips it
+     - core port, core start
+   * - start write steered to the fill buffer
+     - start port
+   * - wait moving on into a busy decode role
+     - decode count, buffers of decode and drain, three buffer pairs, core and output ports, core start, drained tag
+       and buffer
+   * - start over an open frame dropping the fill role
+     - fill count, buffers of all four roles, three buffer pairs, open-frame fill port, core and output ports, drained
+       buffer
+   * - wait role taking the next buffer
+     - buffers of wait, decode and drain, the fill and wait buffer pair and two more, core and output ports, drained
+       buffer
+   * - drain role never released
+     - drain count, drain buffer
+
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
 PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
 ``erf_flow_contexts``, and replaces the step engine by its pipeline: an event picked in one cycle acts on its context
@@ -469,10 +525,12 @@ The decision stage of the flow engine has an equivalence proof of its own, ``dv/
 which takes the reference version from git at a named commit and proves the current stage equal to it on a miter. It
 stays outside ``make formal`` because it needs the repository's history.
 
-``make -j3 formal`` runs nine proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
+``make -j3 formal`` runs ten proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
 machine. The times below come from single runs of four of the proofs on a shared machine under heavy load, with the time
 the solvers used beside the wall time. The rows of ``erf_obuf`` and ``erf_flow_seq`` come from later single runs, made
-after the second-grant and budget-cut checks were added, in which the solver time was not read.
+after the second-grant and budget-cut checks were added, in which the solver time was not read. All ten proofs took
+2 minutes 2 seconds in one run of ``make -j2 formal`` on a shared machine, and the row of ``erf_hd_frames`` comes from
+that run.
 
 .. list-table::
    :header-rows: 1
@@ -492,3 +550,6 @@ after the second-grant and budget-cut checks were added, in which the solver tim
    * - ``erf_rebuild_queue``
      - 6 s
      - not read
+   * - ``erf_hd_frames``
+     - 14 s
+     - 11 s

@@ -131,8 +131,8 @@ Test and model weaknesses
 Hard decoder
 ------------
 
-The hard decoder's specification, model, RTL and tests are in place, and every one of its tests passes. Its closure
-work has not started, so the items below are open.
+The hard decoder's specification, model, RTL and tests are in place, and every one of its tests passes. Most of its
+closure work has not started, so the items below are open.
 
 .. list-table::
    :header-rows: 1
@@ -151,8 +151,12 @@ work has not started, so the items below are open.
        reached 658 of 668 lines and 194 of 200 branches of ``rtl/hd``, and missed the core checker's cover point of a
        start in the cycle after a done.
    * - Proofs
-     - None yet. The ring of roles, exactly one in-order output packet per input packet and no change after the
-       zero-syndrome commit are checked by concurrent assertions in simulation only.
+     - ``make formal-hd_frames`` proves the frame buffers' ring of roles at CIRC 64 without a depth bound, with the
+       arrays left out and the syndrome weight free: each role holds one frame and each buffer one role, the roles
+       keep ring order, and every frame handed over is drained exactly once, in handover order and from its own
+       buffer. Exactly one in-order output packet per input packet at the block's ports, and no change after the
+       zero-syndrome commit, are still checked by concurrent assertions in simulation only. The core has about 250,000
+       cells at CIRC 64, too many for a direct proof.
    * - Synthesis and layout
      - Not in ``make synth`` or ``make pnr``. Unit synthesis runs during design gave 254,422 cells for the core and
        307,770 for the frame buffers at CIRC 64, because each bank of 2,304 bits stays in flops below the RAM

@@ -77,8 +77,8 @@ The repository holds a second block, `erf_hd_top`, the main read path's hard LDP
 codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
 uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new and has not been through its closure
-work: its targets are not measured yet, and it has no proofs, coverage report, synthesis or layout runs
-([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
+work: its targets are not measured yet, only its frame buffers' ring of roles is proved, and it has no coverage
+report, synthesis or layout runs ([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
 
 ```
     APB4                                   codewords in (AXIS 256)            information bits out (AXIS 256)
