@@ -163,7 +163,11 @@ closure work has not started, so the items below are open.
        estimate and by 92 ps with ideal clocks, with no path changed (Timing, section Hard decoder). It is not in
        ``make pnr`` and was not laid out. At CIRC 64, the layout size, each frame buffer bank of 2,304 bits stays in
        flops below the RAM wrapper's 4,096-bit limit, and unit synthesis runs during design gave 307,770 cells for
-       the frame buffers and 254,422 for the core, far more than a unit at the layout size should be.
+       the frame buffers and 254,422 for the core, far more than a unit at the layout size should be. A trial
+       outside the repository that gave each bank a depth of 32 words at CIRC 64, so that the wrapper maps it to
+       macro tiles, brought the frame buffers to 51,257 cells. It is not applied, because its address padding needs a
+       form that stays legal Verilog-2005 at CIRC 256 and the tests were not run on it. The core needs a plan of its
+       own before it is laid out.
    * - Mutant rows
      - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
    * - Register header
