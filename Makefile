@@ -4,10 +4,11 @@
 
 include dv/tests.mk
 include dv/targets.mk
+include dv/hd_targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-regs-header lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets
+.PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets hd-targets
 
 # Units whose mutants run in CI: every unit
 MUTANT_UNITS ?= bus cal common flow hd io ldpc raid soft top
@@ -26,6 +27,7 @@ help:
 	@echo "make coverage     line, branch and cover-point coverage of the tests, per unit"
 	@echo "make formal       prove the properties in dv/formal"
 	@echo "make targets      stressed-set recovery, reads and latency of the adaptive and static programs (not in CI)"
+	@echo "make hd-targets   line rate, correction, frame error rate and latency of the hard decoder (not in CI)"
 	@echo "make mutants      run the mutants of the units in MUTANT_UNITS against their tests"
 	@echo "make synth        synthesize the full-size design for ASAP7 and summarize it"
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
@@ -88,6 +90,8 @@ timing-doc:
 coverage: coverage-report
 
 targets: target-report
+
+hd-targets: hd-target-report
 
 formal: $(FORMAL_TARGETS)
 	@echo "formal: all proofs passed"

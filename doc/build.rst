@@ -51,6 +51,9 @@ Targets
        unit against 90% (see below)
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
+   * - ``make hd-targets``
+     - the hard decoder's targets at ``CIRC`` 256 (line rate, correction, frame error rate beside belief propagation,
+       latency), outside CI (see ``dv/tb_hd/README.rst``)
    * - ``make mutants``
      - runs the mutants of the units in ``MUTANT_UNITS`` (every unit) against their tests, ``MUTANT_JOBS`` at a time
        (see ``dv/mutants/mutants.rst``)

@@ -35,6 +35,8 @@ class erf_hd_tb_env;
   string                   reset_at               = "now";
   string                   inject                 = "";
   int                      line_rate_min          = 0;
+  bit                      spaced;
+  string                   timing_path            = "";
   int                      sync_timeout           = 400000;
 
   // what the testbench knows of the block
@@ -230,6 +232,14 @@ class erf_hd_tb_env;
     injected = 1;
   endtask
 
+  // With SPACED, a packet starts only once every earlier packet has left, so each frame finds the core and the
+  // output free.
+  task wait_for_outputs();
+    source.idle();
+    wait (sink.last_out_cycles.size() == sink.last_in_cycles.size());
+    @(posedge ctl.clk);
+  endtask
+
   task run();
     erf_hd_tb_step_t step;
     bit [31:0] data;
@@ -248,7 +258,10 @@ class erf_hd_tb_env;
           if (!step.error && step.address == CTRL) enabled = step.data[0];
           if (!step.error && step.address == STAT_CLEAR) sink.clear_counts();
         end
-        STEP_BEAT: source.send(step);
+        STEP_BEAT: begin
+          if (spaced && step.user[0]) wait_for_outputs();
+          source.send(step);
+        end
         STEP_SYNC: begin
           if (holding_for_injection && !injected) inject_table_refused();
           sync();
@@ -290,6 +303,26 @@ class erf_hd_tb_env;
     if (inject != "" && !injected) erf_hd_tb_log::error({"the case gave no point for injection ", inject});
   endtask
 
+  function void write_timing(longint span);
+    int handle;
+    handle = $fopen(timing_path, "w");
+    if (handle == 0) begin
+      erf_hd_tb_log::error({"cannot write ", timing_path});
+      return;
+    end
+    $fdisplay(handle, "line %0d %0d", sink.in_taken, span);
+    erf_hd_tb_log::check(sink.last_in_cycles.size() == sink.first_out_cycles.size(), $sformatf(
+                         "%0d input packets but %0d output packets", sink.last_in_cycles.size(),
+                         sink.first_out_cycles.size()));
+    foreach (sink.first_out_cycles[i]) begin
+      if (i < sink.last_in_cycles.size() && i < sink.last_out_cycles.size()) begin
+        $fdisplay(handle, "packet %0d %0d %0d %0d", i, sink.last_in_cycles[i], sink.first_out_cycles[i],
+                  sink.last_out_cycles[i]);
+      end
+    end
+    $fclose(handle);
+  endfunction
+
   function void report();
     real rate;
     longint span;
@@ -315,6 +348,7 @@ class erf_hd_tb_env;
       erf_hd_tb_log::check(rate >= real'(line_rate_min), $sformatf("line rate %.2f %% below %0d %%", rate, line_rate_min
                            ));
     end
+    if (timing_path != "") write_timing(span);
     if (reset_at == "out") begin
       erf_hd_tb_log::check(scoreboard.cut_packets > 0, "no output packet was cut by a reset");
     end

@@ -22,6 +22,11 @@ class erf_hd_tb_sink;
   longint                         first_taken_cycle;
   longint                         last_taken_cycle;
 
+  // per packet: last input beat, first and last output beat
+  longint                         last_in_cycles     [$];
+  longint                         first_out_cycles   [$];
+  longint                         last_out_cycles    [$];
+
   function new(virtual erf_hd_tb_out_if vif, virtual erf_hd_tb_in_if in_vif, virtual erf_hd_tb_ctl_if ctl,
                erf_hd_tb_rng rng);
     this.vif = vif;
@@ -50,8 +55,11 @@ class erf_hd_tb_sink;
         in_taken++;
         if (first_taken_cycle < 0) first_taken_cycle = ctl.cycle;
         last_taken_cycle = ctl.cycle;
+        if (in_vif.tlast === 1'b1) last_in_cycles.push_back(ctl.cycle);
       end
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
+        if (!in_packet) first_out_cycles.push_back(ctl.cycle);
+        if (vif.tlast === 1'b1) last_out_cycles.push_back(ctl.cycle);
         beat.phase = phase;
         beat.last  = vif.tlast;
         beat.user  = vif.tuser;

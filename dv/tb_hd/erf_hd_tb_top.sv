@@ -76,6 +76,7 @@ module erf_hd_tb_top;
     int gap_max;
     int ready_percent;
     int line_rate_min;
+    string timing_path;
     bit passed;
 
     // The simulator's own seed sets the timing unless +SEED names one.
@@ -87,6 +88,7 @@ module erf_hd_tb_top;
     if (!$value$plusargs("RESET_AT=%s", reset_at)) reset_at = "now";
     if (!$value$plusargs("INJECT=%s", inject)) inject = "";
     if (!$value$plusargs("LINE_RATE_MIN=%d", line_rate_min)) line_rate_min = 0;
+    if (!$value$plusargs("TIMING=%s", timing_path)) timing_path = "";
     $display("[tb] case %s CIRC %0d seed %0d input gaps %0d %% output ready %0d %% reset at %s inject '%s'", case_dir,
              CIRC, seed, gap_percent, ready_percent, reset_at, inject);
 
@@ -97,6 +99,8 @@ module erf_hd_tb_top;
     env.reset_at = reset_at;
     env.inject = inject;
     env.line_rate_min = line_rate_min;
+    env.spaced = $test$plusargs("SPACED");
+    env.timing_path = timing_path;
 
     passed = 0;
     if (case_dir != "" && env.load(case_dir)) begin
