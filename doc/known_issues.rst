@@ -131,8 +131,8 @@ Test and model weaknesses
 Hard decoder
 ------------
 
-The hard decoder's specification, model, RTL and tests are in place, and every one of its tests passes. Its closure
-work has not started, so the items below are open.
+The hard decoder's specification, model, RTL and tests are in place, every one of its tests passes, and its targets
+are met. The rest of its closure work has not started, so the items below are open.
 
 .. list-table::
    :header-rows: 1
@@ -141,10 +141,11 @@ work has not started, so the items below are open.
    * - item
      - state
    * - Targets
-     - Not measured. The 1,000-codeword line-rate and correction runs, the frame error rate and iterations from 1e-3 to
-       6e-3 beside the belief-propagation decoder, and the latency bound of 32 + 36 I cycles have no make target yet.
-       The CI tests ``hd_top_hd2_line_rate_c256`` and ``hd_top_hd2_line_rate_clean_c256`` check the line rate on 24
-       codewords only. The default schedule and D come from the model study in the specification, not from the RTL.
+     - Measured by ``make hd-targets`` at ``CIRC`` 256 and all met (see *Hard decoder results*): 100.00 % of
+       cycles take an input beat at 1e-3 and without errors, 1,000 of 1,000 codewords decode at 2e-3, and no frame
+       that found the core and the output free took more than 24 + 36 I cycles. The frame error rate passes 0.2 at
+       5e-3, where belief propagation on the same hard decisions still decodes every codeword. Latency is not measured
+       for frames that wait behind another frame.
    * - Coverage
      - The block's units are not in ``make coverage``, and its block tests stay out of the coverage runs
        (``tools/flow.mk``) to save three Verilator builds. One hand run of the block tests under the coverage build

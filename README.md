@@ -76,8 +76,8 @@ proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and
 The repository holds a second block, `erf_hd_top`, the main read path's hard LDPC decoder on the same code. Every
 codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
-uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new and has not been through its closure
-work: its targets are not measured yet, and it has no proofs, coverage report, synthesis or layout runs
+uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new. Its targets are measured and met
+(below), but it has no proofs, coverage report, synthesis or layout runs yet
 ([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
 
 ```
@@ -123,6 +123,21 @@ Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-e
   its 16 mutant rows in `make mutants`. The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units
   in [doc/hd_units.rst](doc/hd_units.rst) and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
 
+Its targets, measured at CIRC 256 with the default schedule and a cap of 20 on 1,000 codewords per raw bit error rate
+from the model's target seeds, with the input always valid and the output always ready. The scoreboard matched every
+output bit and status field of the 7,000 packets with the model. The full tables are in
+[doc/hd_results.rst](doc/hd_results.rst).
+
+| figure | measured | target | measured by |
+|---|---|---|---|
+| input beats per cycle at 1e-3 | 144,000 in 144,000 cycles (100.00 %) | at least 99 % | `make hd-targets` |
+| input beats per cycle without errors | 144,000 in 144,000 cycles (100.00 %) | at least 99 % | `make hd-targets` |
+| codewords decoded at 2e-3 | 1,000 of 1,000 | at least 99 % | `make hd-targets` |
+| frame error rate at 1e-3 / 2e-3 / 3e-3 / 4e-3 / 5e-3 / 6e-3 | 0 / 0 / 0.008 / 0.023 / 0.241 / 0.810 | printed beside belief propagation | `make hd-targets` |
+| mean iterations at the same rates | 2.02 / 2.76 / 3.63 / 5.29 / 9.30 / 15.09 | printed beside belief propagation | `make hd-targets` |
+| belief propagation on hard-decision LLRs, model only | frame error rate 0 at every rate, 1.90 to 5.38 iterations | reference | `make hd-targets` |
+| last input beat to first output beat, core and output free | at most 24 + 36 I cycles (14 without decoding), worst excess -8 cycles over 6,001 frames | at most 32 + 36 I | `make hd-targets` |
+
 ## Building and testing
 
 The checks run with `make`. The tool commands, their versions and which tool runs each step are in
@@ -141,6 +156,7 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | [doc/interface.rst](doc/interface.rst) | ports, registers, tables, descriptors, records, reset, decoding rules |
 | [doc/units.rst](doc/units.rst) | signals between the units |
 | [doc/hd_interface.rst](doc/hd_interface.rst), [doc/hd_units.rst](doc/hd_units.rst) | the hard decoder's ports, registers, rules and units |
+| [doc/hd_results.rst](doc/hd_results.rst) | the hard decoder's measured targets |
 | [doc/calibration_rules.rst](doc/calibration_rules.rst) | integer rules of soft reads, sweep, fit and LLR calibration |
 | [doc/design_review.rst](doc/design_review.rst) | design-review findings, their fixes and covering tests |
 | [doc/known_issues.rst](doc/known_issues.rst) | open items, missed targets and failing tests |
