@@ -78,6 +78,7 @@ module erf_hd_tb_top;
     int gap_max;
     int ready_percent;
     int line_rate_min;
+    string timing_path;
     bit passed;
 
     // The simulator's own seed sets the timing unless +SEED names one.
@@ -90,6 +91,7 @@ module erf_hd_tb_top;
     if (!$value$plusargs("RESET_AT=%s", reset_at)) reset_at = "now";
     if (!$value$plusargs("INJECT=%s", inject)) inject = "";
     if (!$value$plusargs("LINE_RATE_MIN=%d", line_rate_min)) line_rate_min = 0;
+    if (!$value$plusargs("TIMING=%s", timing_path)) timing_path = "";
     $display("[tb] test '%s' case %s CIRC %0d seed %0d input gaps %0d %% output ready %0d %% reset at %s inject '%s'",
              test, case_dir, CIRC, seed, gap_percent, ready_percent, reset_at, inject);
 
@@ -100,6 +102,8 @@ module erf_hd_tb_top;
     env.reset_at = reset_at;
     env.inject = inject;
     env.line_rate_min = line_rate_min;
+    env.spaced = $test$plusargs("SPACED");
+    env.timing_path = timing_path;
 
     passed = 0;
     if (test == "register_map") begin
