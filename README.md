@@ -125,9 +125,10 @@ Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-e
   its 16 mutant rows in `make mutants`. The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units
   in [doc/hd_units.rst](doc/hd_units.rst) and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
 
-Its targets, measured at CIRC 256 with the default schedule and a cap of 20 on 1,000 codewords per raw bit error rate
-from the model's target seeds, with the input always valid and the output always ready. The scoreboard matched every
-output bit and status field of the 7,000 packets with the model. The full tables are in
+Its targets were measured at CIRC 256 with the default schedule and a cap of 20, on 1,000 codewords per raw bit error
+rate from the model's target seeds. The line-rate runs keep the input always valid and the output always ready, and the
+other runs send each codeword once the one before it has left. The scoreboard matched every output bit and status
+field of the 7,000 packets with the model. The full tables are in
 [doc/hd_results.rst](doc/hd_results.rst).
 
 | figure | measured | target | measured by |
