@@ -204,6 +204,10 @@ class erf_case;
         line, fd
     )) begin
       if ($sscanf(line, "%d %h %h", index, addr_beat, offs_beat) != 3) continue;
+      if (index < 0 || index >= case_jobs.size()) begin
+        erf_log::error($sformatf("expected_reads.txt: read of completion %0d, which the case does not have", index));
+        continue;
+      end
       case_jobs[index].exp_addr.push_back(addr_beat);
       case_jobs[index].exp_offs.push_back(offs_beat);
     end
@@ -218,6 +222,10 @@ class erf_case;
       if ($sscanf(line, "%s", word_text) != 1) continue;
       if (word_text == "page") begin
         void'($sscanf(line, "page %d %h", index, page_addr));
+        if (index < 0 || index >= case_jobs.size()) begin
+          erf_log::error($sformatf("expected_dram.txt: page of completion %0d, which the case does not have", index));
+          return 0;
+        end
         page_job = case_jobs[index];
         page_job.have_page = 1;
         page_job.exp_page = new[16 * env.z];
@@ -243,6 +251,10 @@ class erf_case;
       )) begin
         int decodes, iterations, early, stalls_min, stalls_max;
         if ($sscanf(line, "%d %d %d %d %d %d", index, decodes, iterations, early, stalls_min, stalls_max) != 6) continue;
+        if (index < 0 || index >= case_jobs.size()) begin
+          erf_log::error($sformatf("decodes.txt: row of completion %0d, which the case does not have", index));
+          continue;
+        end
         case_jobs[index].exp_decodes = decodes;
         case_jobs[index].exp_iterations = iterations;
         case_jobs[index].exp_early = early;

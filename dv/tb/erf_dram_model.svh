@@ -63,8 +63,10 @@ class erf_dram_model;
 
   function int writes_since(bit [47:0] addr, longint cycle);
     int count = 0;
-    if (page_write_cycles.exists(addr))
-      foreach (page_write_cycles[addr][i]) if (page_write_cycles[addr][i] >= cycle) count++;
+    longint cycles[$];
+    if (!page_write_cycles.exists(addr)) return 0;
+    cycles = page_write_cycles[addr];
+    foreach (cycles[i]) if (cycles[i] >= cycle) count++;
     return count;
   endfunction
 

@@ -16,7 +16,7 @@ class erf_env;
   int stripe_max;
   string case_dir;
 
-  function new(virtual erf_tb_ctl_if ctl, virtual erf_apb_if apb_vif, virtual erf_axis_if #(64, 1) job_vif,
+  function new(virtual erf_tb_ctl_if ctl, virtual erf_apb_if apb_vif, virtual erf_axis_source_if #(64, 1) job_vif,
                virtual erf_axis_if #(64, 1) cpl_vif, virtual erf_axis_if #(64, 1) rd_vif,
                virtual erf_axis_if #(128, 8) dat_vif, virtual erf_axi_wr_if axi_vif, int z, int contexts, int soft_bits,
                int stripe_max, longint unsigned seed);

@@ -110,7 +110,7 @@ class erf_job;
 endclass
 
 class erf_job_agent;
-  virtual erf_axis_if #(64, 1) vif;
+  virtual erf_axis_source_if #(64, 1) vif;
   virtual erf_tb_ctl_if ctl;
   erf_rng rng;
   mailbox #(erf_job) queue;
@@ -119,7 +119,7 @@ class erf_job_agent;
   bit busy;
   realtime event_time = -1.0;  // time of the last clocking event
 
-  function new(virtual erf_axis_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
+  function new(virtual erf_axis_source_if #(64, 1) vif, virtual erf_tb_ctl_if ctl, erf_rng rng);
     this.vif = vif;
     this.ctl = ctl;
     this.rng = rng;

@@ -40,22 +40,26 @@ class erf_scoreboard;
     bit [15:0] tag = rec.beats[0][15:0];
     longint accepted = rec.first_valid_cycle - longint'(rec.beats[1][31:0]);
     erf_job owed = null;
+    erf_job same_tag[$];
     if (!jobs.exists(tag)) return null;
-    foreach (jobs[tag][i]) begin
-      erf_job job = jobs[tag][i];
+    same_tag = jobs[tag];
+    foreach (same_tag[i]) begin
+      erf_job job = same_tag[i];
       if (job.completions == 0 && job.accept_cycle >= 0 && job.accept_cycle == accepted) return job;
       if (owed == null && job.completions == 0 && job.expect_kind != ERF_EXPECT_NONE) owed = job;
     end
     if (owed != null) return owed;
-    return jobs[tag][jobs[tag].size()-1];
+    return same_tag[same_tag.size()-1];
   endfunction
 
   // running jobs of one tag, those an abort of the tag hits
   function void running_with_tag(bit [15:0] tag, ref erf_job running[$]);
+    erf_job same_tag[$];
     running.delete();
     if (!jobs.exists(tag)) return;
-    foreach (jobs[tag][i]) begin
-      erf_job job = jobs[tag][i];
+    same_tag = jobs[tag];
+    foreach (same_tag[i]) begin
+      erf_job job = same_tag[i];
       if (job.accept_cycle >= 0 && job.completions == 0 && job.expect_kind != ERF_EXPECT_NONE) running.push_back(job);
     end
   endfunction
@@ -203,7 +207,7 @@ class erf_scoreboard;
     if (job.check_desc) begin
       int found = -1;
       foreach (job.exp_addr[k]) begin
-        if (found < 0 && !job.exp_used[k] && read.addr_beat[63:6] == job.exp_addr[k][63:6]
+        if (found < 0 && !job.exp_used.exists(k) && read.addr_beat[63:6] == job.exp_addr[k][63:6]
             && read.offs_beat[63:6] == job.exp_offs[k][63:6])
           found = k;
       end

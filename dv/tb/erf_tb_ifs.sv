@@ -27,12 +27,26 @@ interface erf_axis_if #(
   logic              tlast;
   logic [DATA_W-1:0] tdata;
   logic [USER_W-1:0] tuser;
+endinterface
+
+// The job queue's source drives only through its clocking block, so that stream has an interface of its own and the
+// streams that the block drives have no clocking output on their valid.
+interface erf_axis_source_if #(
+    parameter int DATA_W = 64,
+    parameter int USER_W = 1
+) (
+    input logic clk
+);
+  logic              tvalid;
+  logic              tready;
+  logic              tlast;
+  logic [DATA_W-1:0] tdata;
+  logic [USER_W-1:0] tuser;
 
   // The testbench's cycle count again, so that the clocking block can sample it with the ready
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // source side, for agents that may be started at any time
   clocking source_cb @(posedge clk);
     input tready, cycle;
     output tvalid, tlast, tdata, tuser;

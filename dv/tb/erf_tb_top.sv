@@ -15,7 +15,7 @@ module erf_tb_top;
 
   erf_tb_ctl_if ctl (.clk(clk));
   erf_apb_if apb (.clk(clk));
-  erf_axis_if #(64, 1) job (.clk(clk));
+  erf_axis_source_if #(64, 1) job (.clk(clk));
   erf_axis_if #(64, 1) cpl (.clk(clk));
   erf_axis_if #(64, 1) rd (.clk(clk));
   erf_axis_if #(128, 8) rdat (.clk(clk));
