@@ -158,7 +158,9 @@ work has not started, so the items below are open.
        307,770 for the frame buffers at CIRC 64, because each bank of 2,304 bits stays in flops below the RAM
        wrapper's 4,096-bit limit. Both far exceed what a unit at the layout size should be, and neither was laid out.
    * - Mutant rows
-     - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
+     - Rows M037 to M052 were drawn for the block's units. M052 is proved equivalent. M038, M041, M043 and M048,
+       faults in reset values, survive their tests and have no finished proof. M041 and M048 need a proof from reset
+       of the frame buffers, and M038 and M043 one of the frame buffers with the core.
    * - Register header
      - The block has no C register header in ``sw/`` yet, and its register tests take the addresses from the
        specification.

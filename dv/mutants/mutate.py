@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -422,13 +423,75 @@ def run(args):
 
 # equivalence
 
-def design_read(folder, top, params):
-    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
+def design_read(folder, top, params, unit, wrapper=None):
+    flist = "rtl/hd/erf_hd.f" if unit == "hd" else "rtl/erf.f"
+    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), flist], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
-    return "read_slang %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (
-        includes, " ".join("-G %s" % p for p in params), top,
-        " ".join(os.path.join(folder, f) for f in files), top)
+    sources = " ".join(os.path.join(folder, f) for f in files)
+    # The population counts unroll past slang's default limit.
+    if wrapper:
+        # The RAM wrapper is read as a black box, so its pins are compared and its read data is shared.
+        ram = "rtl/common/erf_ram_1r1w.v"
+        with open(os.path.join(ROOT, ram), encoding="utf-8") as handle:
+            header = handle.read().split("  `include", 1)[0]
+        stub = os.path.join(os.path.dirname(wrapper), "erf_ram_1r1w_box.v")
+        with open(stub, "w", encoding="utf-8") as handle:
+            handle.write(header.replace("module erf_ram_1r1w", "(* blackbox *)\nmodule erf_ram_1r1w", 1) + "endmodule\n")
+        sources = " ".join(stub if f == ram else os.path.join(folder, f) for f in files)
+        return "read_slang --unroll-limit 100000 %s --top erf_mutant_reset %s %s\n" \
+            "prep -top erf_mutant_reset\nflatten\nmemory_map\nopt -fast\n" % (includes, sources, wrapper)
+    return "read_slang --unroll-limit 100000 %s %s --top %s %s\nprep -top %s\nmemory_map\nopt -fast\n" % (
+        includes, " ".join("-G %s" % p for p in params), top, sources, top)
+
+
+def reset_wrapper(folder, top, params, unit, side):
+    """A wrapper that holds the module's reset in the first cycle, so the proof starts from reset. The power-on flag
+    is named after the side, so eqy never matches the two flags and each stays in the proof."""
+    ports_file = os.path.join(folder, "ports.json")
+    subprocess.run(["yosys", "-q", "-p", design_read(ROOT, top, params, unit) + "write_json %s" % ports_file],
+                   check=True, env=dict(os.environ, TMPDIR="/tmp"))
+    with open(ports_file, encoding="utf-8") as handle:
+        ports = json.load(handle)["modules"][top]["ports"]
+    flag = "power_on_" + side
+    lines = ["module erf_mutant_reset (", ",\n".join("    " + name for name in ports), ");"]
+    for name, port in ports.items():
+        width = "[%d:0] " % (len(port["bits"]) - 1) if len(port["bits"]) > 1 else ""
+        lines.append("  %s wire %s%s;" % (port["direction"], width, name))
+        if port["direction"] == "output":
+            lines.append("  wire %s%s_%s;" % (width, name, side))
+    # Outputs read zero in the power-on cycle, which is a reset cycle and compares nothing.
+    lines += ["  reg %s = 1'b1;" % flag, "  always @(posedge clk) %s <= 1'b0;" % flag]
+    lines += ["  assign %s = %s ? 0 : %s_%s;" % (name, flag, name, side)
+              for name, port in ports.items() if port["direction"] == "output"]
+    lines += ["  %s #(%s) u_dut (" % (top, ", ".join(".%s(%s)" % tuple(p.split("=", 1)) for p in params)),
+              ",\n".join("      .%s(%s)" % (name, "rst || " + flag if name == "rst" else
+                                            name + "_" + side if port["direction"] == "output" else name)
+                          for name, port in ports.items()),
+              "  );", "endmodule", ""]
+    path = os.path.join(folder, side + "_reset.v")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return path
+
+
+def reset_values(folder, script, names):
+    """Init values equal to each side's own reset values for the unmatched registers, which would otherwise start
+    apart on the two sides and differ in the power-on cycle."""
+    netlist = os.path.join(folder, "reset_values.json")
+    subprocess.run(["yosys", "-q", "-p", script + "write_json %s" % netlist], check=True,
+                   env=dict(os.environ, TMPDIR="/tmp"))
+    with open(netlist, encoding="utf-8") as handle:
+        module = json.load(handle)["modules"]["erf_mutant_reset"]
+    lines = ""
+    for name in names:
+        bits = module["netnames"][name]["bits"]
+        for cell in module["cells"].values():
+            if cell["type"].startswith("$sdff") and cell["connections"]["Q"] == bits:
+                value = cell["parameters"]["SRST_VALUE"]
+                lines += "setattr -set init %d'b%s erf_mutant_reset/w:%s\n" % (len(value), value, name)
+    # Registers without a reset start at zero on both sides.
+    return lines + "setundef -zero -init\n"
 
 
 def prove(args):
@@ -458,11 +521,26 @@ def prove(args):
             ports = re.search(r"^\s*module\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", source, re.M | re.S).group(1)
             match = "\n[match *]\nnodefault\n%s\ngold-match /.*_reg.*/\n" % "\n".join(
                 "gold-match %s" % name for name in re.findall(r"\b([A-Za-z_]\w*)\b", ports))
+        gold_read = design_read(ROOT, top, args.params, row["unit"])
+        gate_read = design_read(os.path.join(folder, "gate"), top, args.params, row["unit"])
+        unmatched = ["u_dut." + name for name in filter(None, args.unmatch.split(","))]
+        strategy = "[strategy sat]\nuse sat\ndepth %d\n" % args.depth
+        if args.from_reset:
+            # Both sides start from reset. The reset net and the named registers stay unmatched, so each side keeps
+            # its own copy and PDR proves them together from the power-on cycle.
+            gold_read = design_read(ROOT, top, args.params, row["unit"],
+                                    reset_wrapper(folder, top, args.params, row["unit"], "gold"))
+            gate_read = design_read(os.path.join(folder, "gate"), top, args.params, row["unit"],
+                                    reset_wrapper(folder, top, args.params, row["unit"], "gate"))
+            gold_read += reset_values(folder, gold_read, unmatched)
+            gate_read += reset_values(folder, gate_read, unmatched)
+            match = "\n[match *]\n%s%s" % ("".join("gold-nomatch %s\n" % name for name in ["u_dut.rst"] + unmatched),
+                                           match.replace("[match *]\n", "") if match else "")
+            strategy = "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\ndepth %d\n" % args.depth
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
-            handle.write("[gold]\n%s\n[gate]\n%s%s%s\n[strategy sat]\nuse sat\ndepth %d\n" % (
-                design_read(ROOT, top, args.params), design_read(os.path.join(folder, "gate"), top, args.params),
-                match, "\n[collect *]\ngroup *\n" if args.whole else "", args.depth))
+            handle.write("[gold]\n%s\n[gate]\n%s%s%s\n%s" % (
+                gold_read, gate_read, match, "\n[collect *]\ngroup *\n" if args.whole else "", strategy))
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
                                 capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
         with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as handle:
@@ -499,6 +577,9 @@ def main():
     parse_prove.add_argument("--jobs", type=int, default=1)
     parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")
     parse_prove.add_argument("--ports-only", action="store_true", help="match only ports and registers")
+    parse_prove.add_argument("--from-reset", action="store_true",
+                             help="start both sides from reset and prove with PDR, for a fault that reset hides")
+    parse_prove.add_argument("--unmatch", default="", help="comma-separated nets that --from-reset leaves unmatched")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
