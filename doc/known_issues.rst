@@ -170,7 +170,11 @@ are met. Its closure is partly done, so the items below are open.
        form that stays legal Verilog-2005 at CIRC 256 and the tests were not run on it. The core needs a plan of its
        own before it is laid out.
    * - Mutant rows
-     - Rows M037 to M052 were drawn for the block's units. Their results are in the mutant table.
+     - Rows M037 to M052 were drawn for the block's units. M052 is proved equivalent. M038, M041, M043 and M048,
+       faults in reset values, survive their tests and have no finished proof. M041 and M048 need a proof from reset
+       of the frame buffers, and M038 and M043 one of the frame buffers with the core. Until they are settled the
+       block's unit is left out of ``MUTANT_UNITS``, so ``make mutants`` in CI does not run its rows, although eleven
+       of them were killed in the run that drew them.
    * - Register header
      - ``sw/erf_hd_regs.h`` is checked by ``hd_top_register_map_c64`` and ``hd_top_register_map_c256``, which see
        only the macros that ``dv/tb_hd/erf_hd_regs_header.c`` lists, so a macro added to the header is unchecked

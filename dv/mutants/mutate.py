@@ -422,15 +422,16 @@ def run(args):
 
 # equivalence
 
-def design_read(folder, top, params, blackboxes):
-    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), "rtl/erf.f"], cwd=ROOT,
+def design_read(folder, top, params, blackboxes, unit):
+    flist = "rtl/hd/erf_hd.f" if unit == "hd" else "rtl/erf.f"
+    files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), flist], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
     # A black box is turned inside out: its inputs become outputs of the module, which are compared, and its
-    # outputs become inputs, which both designs share.
+    # outputs become inputs, which both designs share. The population counts unroll past slang's default limit.
     boxes = "".join(" --blackboxed-module %s" % name for name in blackboxes)
     evert = "expose -evert %s\n" % " ".join("t:%s" % name for name in blackboxes) if blackboxes else ""
-    return "read_slang %s %s%s --top %s %s\nprep -top %s\n%smemory_map\nopt -fast\n" % (
+    return "read_slang --unroll-limit 100000 %s %s%s --top %s %s\nprep -top %s\n%smemory_map\nopt -fast\n" % (
         includes, " ".join("-G %s" % p for p in params), boxes, top,
         " ".join(os.path.join(folder, f) for f in files), top, evert)
 
@@ -465,8 +466,8 @@ def prove(args):
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
             handle.write("[gold]\n%s\n[gate]\n%s%s%s\n[strategy sat]\nuse sat\ndepth %d\n" % (
-                design_read(ROOT, top, args.params, args.blackbox),
-                design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox),
+                design_read(ROOT, top, args.params, args.blackbox, row["unit"]),
+                design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"]),
                 match, "\n[collect *]\ngroup *\n" if args.whole else "", args.depth))
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
                                 capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
