@@ -6,9 +6,9 @@ ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``to
 versions and which tool runs each step.
 
 Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
-mutants`` with one job per core, and every unit's mutants are part of it. The whole run is meant to take about half an
-hour on 8 cores. One run of ``.ci/run`` on a fresh clone with an empty ``HOME`` took 21 minutes 26 seconds on 8 cores,
-while a two-job simulation ran beside it for its first 9 minutes.
+mutants`` with one job per core, and the mutants of every unit but the hard decoder's are part of it. The whole run is meant to take about half an
+hour on 8 cores. One run of ``.ci/run`` on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8
+seconds on 8 cores.
 
 Targets
 -------
@@ -315,8 +315,9 @@ functions that run while the design elaborates. A row on a checker line leaves o
 reach, and the report still lists that point with its reason. The one such row is the decode result held back by a
 full result queue in the flow sequencer's selection checker, whose reason is given there.
 
-The last full run of ``make coverage``, 117 runs, gave these figures. Every unit passed, and 9 of the 10 cover points
-were hit, the tenth being the excluded one above.
+The last full run of ``make coverage``, 122 runs in that run of ``.ci/run``, gave these figures. Every unit passed,
+and 10 of the 11 cover points were hit, the eleventh being the excluded one above. The hard decoder's units are not in
+the report yet (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -325,14 +326,14 @@ were hit, the tenth being the excluded one above.
      - lines
      - branches
    * - flow sequencer (``rtl/flow``)
-     - 1,401 of 1,436 (97.6%)
-     - 434 of 462 (93.9%)
+     - 1,414 of 1,450 (97.5%)
+     - 431 of 462 (93.3%)
    * - read issuer and intake (``rtl/io``)
      - 442 of 448 (98.7%)
      - 135 of 138 (97.8%)
    * - soft assembler and LLR mapper (``rtl/soft``)
-     - 221 of 224 (98.7%)
-     - 105 of 110 (95.5%)
+     - 224 of 224 (100%)
+     - 107 of 110 (97.3%)
    * - threshold calibration (``rtl/cal``)
      - 337 of 341 (98.8%)
      - 104 of 106 (98.1%)
@@ -343,7 +344,7 @@ were hit, the tenth being the excluded one above.
      - 247 of 247 (100%)
      - 86 of 86 (100%)
    * - register and bus port (``rtl/bus``)
-     - 622 of 637 (97.6%)
+     - 633 of 641 (98.8%)
      - 190 of 196 (96.9%)
    * - common blocks (``rtl/common``)
      - 104 of 105 (99.0%)
