@@ -33,6 +33,12 @@ Targets and sign-off
    * - Fast-corner hold margin
      - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``, 7.36 ps in ``erf_ldpc_dec`` (``make pnr``)
      - Met, but thin.
+   * - Sign-off after the release
+     - not rerun
+     - The sequencer's phase check of a budget cut, the output buffer's refusal of a second slot and the refill of
+       rebuild landing buffers changed the flow sequencer and the output buffer after the release figures were taken.
+       ``make synth``, ``make pnr`` and ``make targets`` were not run on them. A synthesis of the flow sequencer alone
+       at 32 contexts still met the clock, with the engine's worst endpoint at 43 ps against 122 ps before the refill.
    * - Top-level layout and IR drop
      - not measured
      - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,

@@ -192,6 +192,10 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
-other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. Every figure comes from a run of
-the release RTL. The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
+other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis, layout and target
+figures come from runs of the release RTL. Three changes since then, the sequencer's phase check of a budget cut, the
+output buffer's refusal of a second slot and the refill of rebuild landing buffers, touch the flow sequencer and the
+output buffer. Neither has been synthesized at full size or laid out again, the flow sequencer's own synthesis still
+meets the clock, and `make targets` was not rerun. The rebuild times come from the tests named beside them.
+The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
