@@ -393,7 +393,9 @@ each frame buffer bank holds 36 words of 256 bits, which is over the 4,096-bit l
 fakeregfile tiles. Every other array stays in flops.
 
 One run of ``make synth-hd`` gave the figures below. Each row is one unit instance of ``erf_hd_top``, and the slack
-is that of its worst endpoint with ideal clocks and wires by fan-out.
+is that of its worst endpoint with ideal clocks and wires by fan-out. The run came before the frame buffers' count of
+the arrival syndrome's weight was replaced by the core's pipelined count, which has the same three stages, and it was
+not repeated after that change.
 
 .. list-table::
    :header-rows: 1

@@ -16,7 +16,6 @@ rtl/bus/erf_crc32c.v
 rtl/hd/erf_hd_regs.v
 rtl/hd/erf_hd_coltab.v
 rtl/hd/erf_hd_in.v
-rtl/hd/erf_hd_frames_weight.v
 rtl/hd/erf_hd_frames_store.v
 rtl/hd/erf_hd_frames.v
 rtl/hd/erf_hd_out_flips.v

@@ -1,4 +1,4 @@
-// Pipelined population count, one register per level of RADIX-input sums
+// Pipelined population count, one register per level of RADIX-input sums, held between inputs
 module erf_hd_core_count #(
     parameter BITS  = 4096,
     parameter RADIX = 16
@@ -78,6 +78,7 @@ module erf_hd_core_count #(
   output wire [COUNT_W-1:0] out_count;
 
   reg  [LEVELS-1:0] valid_reg;
+  wire [LEVELS-1:0] level_load;
 
   // Level k of the sums sits at offset_at(k), level 0 being the input bits.
   wire [ BUS_W-1:0] sums;
@@ -113,8 +114,11 @@ module erf_hd_core_count #(
         end
       end
 
+      // Each level loads only behind a valid input and then holds, so the count stays readable after out_valid.
       always @(posedge clk) begin
-        sum_reg <= sum_next;
+        if (level_load[k-1]) begin
+          sum_reg <= sum_next;
+        end
       end
 
       assign sums[OUT_AT+:OUT_ITEMS*OUT_W] = sum_reg;
@@ -139,6 +143,14 @@ module erf_hd_core_count #(
           valid_reg <= in_valid;
         end
       end
+    end
+  endgenerate
+
+  generate
+    if (LEVELS > 1) begin : g_load_chain
+      assign level_load = {valid_reg[LEVELS-2:0], in_valid};
+    end else begin : g_load_one
+      assign level_load = in_valid;
     end
   endgenerate
 

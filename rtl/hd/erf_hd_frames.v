@@ -141,19 +141,22 @@ module erf_hd_frames (
   assign fill_free = !fill_busy_reg || hand_ready;
 
   // arrival weight
-  wire weight_valid;
-  wire [WEIGHT_W-1:0] weight;
+  localparam COUNT_W = $clog2(SYND_W + 1);
 
-  erf_hd_frames_weight #(
-      .BITS   (SYND_W),
-      .COUNT_W(WEIGHT_W)
+  wire weight_valid;
+  wire [COUNT_W-1:0] weight_count;
+  wire [WEIGHT_W-1:0] weight = {{(WEIGHT_W - COUNT_W) {1'b0}}, weight_count};
+
+  erf_hd_core_count #(
+      .BITS (SYND_W),
+      .RADIX(16)
   ) u_weight (
       .clk      (clk),
       .rst      (rst),
       .in_valid (hand_take),
       .in_bits  (hand_syndrome),
       .out_valid(weight_valid),
-      .count    (weight)
+      .out_count(weight_count)
   );
 
   // wait to decode

@@ -6,7 +6,7 @@ rtl/common/erf_ram_1r1w.v
 rtl/common/erf_ram_1r1w_tile.v
 rtl/bus/erf_crc32c.v
 rtl/soft/erf_soft_popcount.v
-rtl/hd/erf_hd_frames_weight.v
+rtl/hd/erf_hd_core_count.v
 rtl/hd/erf_hd_frames_store.v
 rtl/hd/erf_hd_frames.v
 rtl/hd/erf_hd_out_flips.v
