@@ -352,8 +352,9 @@ $(foreach p,$(FORMAL_PROOFS) $(FORMAL_OPEN),$(eval $(call formal_rule,$(p))))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 # ---------------------------------------------------------------------------------------------------------------------
-# place and route: each unit of PNR_UNITS (syn/config.mk) is synthesized on its own by gatesyn, laid out by laypnr
-# under OpenROAD-flow-scripts, read by syn/pnr_report.py, and its routed netlist proved equal to its RTL by eqcheck
+# place and route: each unit of PNR_UNITS and PNR_HD_UNITS (syn/config.mk) is synthesized on its own by gatesyn, laid
+# out by laypnr under OpenROAD-flow-scripts, read by syn/pnr_report.py, and its routed netlist proved equal to its RTL by
+# eqcheck. The hard decoder's units are read from its own file list.
 
 LAYPNR ?= laypnr
 EQCHECK ?= eqcheck
@@ -361,6 +362,7 @@ PNR_DIR := $(BUILD)/pnr
 PNR_THREADS ?= 4
 PNR_EQ_BUDGET ?= 3600
 unit_dir = $(PNR_DIR)/$(1)
+pnr_list = $(if $(filter $(1),$(PNR_HD_UNITS)),$(HD_LIST),$(RTL_LIST))
 flow_results = $(call unit_dir,$(1))/flow/results/$(PLATFORM)/$(1)/base
 
 # The flow runs in a make of its own, so it must not join this make's job server.
@@ -391,7 +393,7 @@ endef
 define pnr_unit_rules
 .PHONY: pnr-synth-$(1) pnr-layout-$(1) pnr-report-$(1) pnr-eq-inputs-$(1) pnr-eq-$(1) pnr-$(1)
 pnr-synth-$(1):
-	$$(call run_synth,$(call unit_dir,$(1))/synth,$(1),$(RTL_LIST),$(PNR_PARAMS_$(1)),$(call unit_dir,$(1))/synth/stages)
+	$$(call run_synth,$(call unit_dir,$(1))/synth,$(1),$(call pnr_list,$(1)),$(PNR_PARAMS_$(1)),$(call unit_dir,$(1))/synth/stages)
 
 # A new layout drops the report and proof of the last one, so the table never pairs them with it.
 pnr-layout-$(1):
@@ -412,7 +414,7 @@ pnr-eq-inputs-$(1):
 	@cp $(call flow_results,$(1))/6_final.v $(call unit_dir,$(1))/eq/in/routed.v
 	@cp -r $(call unit_dir,$(1))/synth/stages $(call unit_dir,$(1))/eq/in/stages
 	@cd $(ROOT) && $(GATESYN) ref --top $(1) $(addprefix -G ,$(PNR_PARAMS_$(1))) -D ERF_ASAP7_MACROS \
-	  $(addprefix --lib ,$(WC_LIB_FILES)) -f $(RTL_LIST) -o $(call unit_dir,$(1))/eq/in/ref.v \
+	  $(addprefix --lib ,$(WC_LIB_FILES)) -f $(call pnr_list,$(1)) -o $(call unit_dir,$(1))/eq/in/ref.v \
 	  --findings $(call unit_dir,$(1))/eq/findings.txt > $(call unit_dir,$(1))/eq/ref.log 2>&1 \
 	  || { tail -5 $(call unit_dir,$(1))/eq/ref.log; echo "pnr: $(1) equivalence FAILED (no reference)"; exit 1; }
 
@@ -433,7 +435,7 @@ pnr-$(1):
 	  $(MAKE) --no-print-directory pnr-eq-$(1) || status=1; exit $$$$status
 endef
 
-$(foreach u,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(u))))
+$(foreach u,$(PNR_UNITS) $(PNR_HD_UNITS),$(eval $(call pnr_unit_rules,$(u))))
 
 # Gate level: the synthesized netlist of erf_top at the layout's parameters runs in Poppy with the platform's RVT cell
 # models and the macro models of rtl/asap7, without timing checks. netlist_wrapper.py gives the netlist back the
