@@ -8,7 +8,7 @@ include dv/hd_targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-regs-header lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets hd-targets
+.PHONY: coverage formal mutants synth synth-unit timing-doc pnr pnr-hd targets hd-targets
 
 # Units whose mutants run in CI. The hard decoder (hd) stays out while four of its rows survive without a proof, as
 # dv/mutants/mutants.rst and the known issues say, and make mutants MUTANT_UNITS=hd runs its rows alone.
@@ -35,8 +35,10 @@ help:
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
 	@echo "make synth-hd     synthesize the hard decoder alone at CIRC 256"
 	@echo "make timing-doc   write the results of the last make synth into doc/timing.rst"
-	@echo "make pnr          lay out every unit at CIRC 64, prove it, and run the top's netlist (not in CI)"
+	@echo "make pnr          lay out every unit of both blocks at CIRC 64, prove it, and run the netlist of erf_top"
+	@echo "                  (not in CI)"
 	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
+	@echo "make pnr-hd       lay out and prove every unit of the hard decoder at CIRC 64 (not in CI)"
 	@echo "make clean        remove build/"
 
 lint: $(LINT_TARGETS) lint-regs-header
@@ -106,7 +108,7 @@ formal: $(FORMAL_TARGETS)
 	@echo "formal: all proofs passed"
 
 # Layout sign-off, outside CI. Every unit in PNR_UNITS is synthesized, laid out, checked and proved on its own, then
-# the synthesized top runs at gate level. A failing unit does not stop the others.
+# the synthesized top runs at gate level, and the hard decoder's units follow. A failing unit does not stop the others.
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	  if $(MAKE) --no-print-directory pnr-synth-top && $(MAKE) --no-print-directory pnr-gate-netlist; then \
@@ -114,5 +116,14 @@ pnr:
 	    $(MAKE) --no-print-directory pnr-gate-test || status=1; \
 	  else status=1; fi; \
 	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) || status=1; \
-	  if [ $$status -eq 0 ]; then echo "pnr: every unit signed off, and the netlist of $(TOP) passed at gate level"; \
+	  $(MAKE) --no-print-directory pnr-hd || status=1; \
+	  if [ $$status -eq 0 ]; then \
+	    echo "pnr: every unit of both blocks signed off, and the netlist of $(TOP) passed at gate level"; \
 	  else echo "pnr: FAILED"; fi; exit $$status
+
+# The hard decoder's units, laid out and proved like those of erf_top. A failing unit does not stop the others.
+pnr-hd:
+	@status=0; for unit in $(PNR_HD_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_HD_UNITS) || status=1; \
+	  if [ $$status -eq 0 ]; then echo "pnr-hd: every unit of $(HD_TOP) signed off"; \
+	  else echo "pnr-hd: FAILED"; fi; exit $$status

@@ -68,6 +68,19 @@ ifeq ($(DESIGN_NAME),erf_cpl)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
 
+# The hard decoder's core is laid out module by module, and its modules pass whole syndrome and edge-slot words between
+# them, so they have far more ports than their area gives edge for. These take a pin on every track, and the flip
+# module, with 8,197 ports on 2,500 um2 of cells, a lower utilization as well.
+ifneq ($(filter $(DESIGN_NAME),erf_hd_core_synd erf_hd_core_flip erf_hd_core_select),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifeq ($(DESIGN_NAME),erf_hd_core_synd)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),erf_hd_core_flip)
+export CORE_UTILIZATION = 20
+endif
+
 export TNS_END_PERCENT = 100
 export NUM_CORES ?= 4
 
@@ -104,3 +117,12 @@ PNR_PARAMS_erf_obuf = CIRC=$(PNR_CIRC)
 PNR_PARAMS_erf_axi_wr = CIRC=$(PNR_CIRC) CONTEXTS=$(PNR_CONTEXTS)
 PNR_PARAMS_erf_cpl = CONTEXTS=$(PNR_CONTEXTS)
 PNR_PARAMS_erf_stats = CONTEXTS=$(PNR_CONTEXTS)
+
+# Hard decoder units, laid out one by one at CIRC 64 with the parameters that erf_hd_top gives them. The core is laid
+# out module by module, because it synthesizes to about 250,000 cells at this size.
+PNR_HD_CIRC = 64
+PNR_HD_UNITS = erf_hd_regs erf_hd_core_ctrl erf_hd_core_synd erf_hd_core_count erf_hd_out erf_hd_coltab erf_hd_in \
+  erf_hd_core_flip erf_hd_core_merge erf_hd_core_select erf_hd_frames
+$(foreach u,$(filter-out erf_hd_core_count,$(PNR_HD_UNITS)),$(eval PNR_PARAMS_$(u) = CIRC=$(PNR_HD_CIRC)))
+# the core's syndrome count, over 16 layers of CIRC rows
+PNR_PARAMS_erf_hd_core_count = BITS=1024 RADIX=16
