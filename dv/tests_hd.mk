@@ -60,6 +60,15 @@ hd_frames_c256_SEEDS := 1
 hd_frames_c256_PARAMS := CIRC=256
 hd_frames_c256_TIMEOUT := 120
 
+# the macro build at CIRC 64, whose banks are deepened to map to register-file tiles
+UNIT_TESTS += hd_frames_c64_asap7
+hd_frames_c64_asap7_FILES := rtl/hd/erf_hd_asap7.f dv/unit/hd/erf_hd_frames_tb.f
+hd_frames_c64_asap7_TOP := erf_hd_frames_tb
+hd_frames_c64_asap7_DUT := erf_hd_frames
+hd_frames_c64_asap7_SEEDS := 1 2
+hd_frames_c64_asap7_PARAMS := CIRC=64
+hd_frames_c64_asap7_TIMEOUT := 120
+
 # register walk with the column table
 UNIT_TESTS += hd_regs_c64 hd_regs_c256
 hd_regs_c64_FILES := dv/unit/hd/erf_hd_regs_tb.f
@@ -117,6 +126,10 @@ $(eval $(call hd_top_test,hd_top_random,random,$(HD_GAPPED),1 2 3,64))
 $(eval $(call hd_top_test,hd_top_random_backpressure,random,IN_GAP=60 GAP_MAX=8 OUT_READY=30,4 5,64))
 $(eval $(call hd_top_test,hd_top_hd4_busy,busy,$(HD_STREAMING),1 2,64))
 $(eval $(call hd_top_test,hd_top_random_c128,random_c128,$(HD_GAPPED),1 2,128))
+
+# random traffic in the macro build at CIRC 64
+$(eval $(call hd_top_test,hd_top_random_asap7,random,$(HD_GAPPED),1 2,64))
+hd_top_random_asap7_FILES := rtl/hd/erf_hd_asap7.f $(HD_TB_FILES)
 
 # line rate at CIRC 256, input always valid and output always ready: at least 99 % of cycles take a beat
 $(eval $(call hd_top_test,hd_top_hd2_line_rate_c256,line_rate_c256,$(HD_STREAMING) LINE_RATE_MIN=99,1,256))

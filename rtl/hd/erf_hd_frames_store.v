@@ -40,6 +40,27 @@ module erf_hd_frames_store #(
   localparam BEAT_BITS = `ERF_HD_BEAT_BITS;
   localparam WORD_BITS = `ERF_HD_GROUP_BITS;
 
+  // The RAM wrapper keeps an array of 4,096 bits or less in flops, and at CIRC 64 the 32 banks of 2,304 bits would
+  // make the unit too large to lay out. In the macro build we deepen such a bank to one row of register-file tiles,
+  // and the words past GROUPS are never addressed.
+`ifdef ERF_ASAP7_MACROS
+  localparam MACRO_BUILD = 1;
+`else
+  localparam MACRO_BUILD = 0;
+`endif
+  localparam FLOP_LIMIT_BITS = 4096;
+  localparam TILE_DEPTH = 32;
+  localparam SMALL_BANK = (GROUPS * BEAT_BITS <= FLOP_LIMIT_BITS) ? 1 : 0;
+  localparam BANK_DEPTH = (MACRO_BUILD == 1 && SMALL_BANK == 1) ? TILE_DEPTH : GROUPS;
+  localparam BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam ADDR_PAD = BANK_ADDR_W - GROUP_W;
+
+  // bank addresses
+  wire [BANK_ADDR_W-1:0] fill_addr;
+  wire [BANK_ADDR_W-1:0] core_rd_addr;
+  wire [BANK_ADDR_W-1:0] core_wr_addr;
+  wire [BANKS*BANK_ADDR_W-1:0] out_rd_addr;
+
   // RAM read data, buffer b bank k at bits (b * BANKS + k) * BEAT_BITS
   wire [BUFFERS*WORD_BITS-1:0] dec_data;
   wire [BUFFERS*WORD_BITS-1:0] rec_data;
@@ -47,6 +68,20 @@ module erf_hd_frames_store #(
   genvar b;
   genvar k;
   generate
+    if (ADDR_PAD > 0) begin : g_addr_pad
+      assign fill_addr = {{ADDR_PAD{1'b0}}, fill_wr_word};
+      assign core_rd_addr = {{ADDR_PAD{1'b0}}, core_rd_word};
+      assign core_wr_addr = {{ADDR_PAD{1'b0}}, core_wr_word};
+      for (k = 0; k < BANKS; k = k + 1) begin : g_out
+        assign out_rd_addr[k*BANK_ADDR_W+:BANK_ADDR_W] = {{ADDR_PAD{1'b0}}, out_rd_word[k*GROUP_W+:GROUP_W]};
+      end
+    end else begin : g_addr_fit
+      assign fill_addr = fill_wr_word;
+      assign core_rd_addr = core_rd_word;
+      assign core_wr_addr = core_wr_word;
+      assign out_rd_addr = out_rd_word;
+    end
+
     for (b = 0; b < BUFFERS; b = b + 1) begin : g_buffer
       localparam [1:0] INDEX = b;
 
@@ -61,33 +96,33 @@ module erf_hd_frames_store #(
         wire out_read = out_rd_en[k] && out_here;
         wire fill_write = fill_here && (fill_wr_bank == BANK);
         wire core_write = core_wr_en && core_here;
-        wire [GROUP_W-1:0] read_word = core_read ? core_rd_word : out_rd_word[k*GROUP_W+:GROUP_W];
-        wire [GROUP_W-1:0] dec_write_word = fill_write ? fill_wr_word : core_wr_word;
+        wire [BANK_ADDR_W-1:0] read_addr = core_read ? core_rd_addr : out_rd_addr[k*BANK_ADDR_W+:BANK_ADDR_W];
+        wire [BANK_ADDR_W-1:0] dec_write_addr = fill_write ? fill_addr : core_wr_addr;
         wire [BEAT_BITS-1:0] dec_write_data = fill_write ? fill_wr_data : core_wr_dec[k*BEAT_BITS+:BEAT_BITS];
 
         erf_ram_1r1w #(
-            .DEPTH(GROUPS),
+            .DEPTH(BANK_DEPTH),
             .WIDTH(BEAT_BITS)
         ) u_dec (
             .clk    (clk),
             .rd_en  (core_read || out_read),
-            .rd_addr(read_word),
+            .rd_addr(read_addr),
             .rd_data(dec_data[(b*BANKS+k)*BEAT_BITS+:BEAT_BITS]),
             .wr_en  (fill_write || core_write),
-            .wr_addr(dec_write_word),
+            .wr_addr(dec_write_addr),
             .wr_data(dec_write_data)
         );
 
         erf_ram_1r1w #(
-            .DEPTH(GROUPS),
+            .DEPTH(BANK_DEPTH),
             .WIDTH(BEAT_BITS)
         ) u_rec (
             .clk    (clk),
             .rd_en  (core_read || out_read),
-            .rd_addr(read_word),
+            .rd_addr(read_addr),
             .rd_data(rec_data[(b*BANKS+k)*BEAT_BITS+:BEAT_BITS]),
             .wr_en  (fill_write),
-            .wr_addr(fill_wr_word),
+            .wr_addr(fill_addr),
             .wr_data(fill_wr_data)
         );
       end
