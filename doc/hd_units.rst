@@ -215,6 +215,12 @@ Frame buffers
 role holds at most one buffer, so with four buffers a free role always finds a free buffer. A buffer moves on only when
 the next role is free, which keeps frames in input order and uses the buffers in ring order 0, 1, 2, 3, 0 and so on.
 
+The RAM wrapper keeps an array of 4,096 bits or less in flops. At ``CIRC`` 64 a bank holds 9 words (2,304 bits), and
+its 32 banks in flops came to about 300,000 cells, so in the macro build (``ERF_ASAP7_MACROS``) we give such a bank 32
+words. The wrapper then builds it of one row of six ``fakeregfile_32x46`` tiles, and the words past ``GROUPS`` are
+never addressed. At ``CIRC`` 128 and 256 the banks are over the limit already and keep their depth of ``GROUPS``, and
+a build without the macros keeps it at every size.
+
 A write of word 0, bank 0 starts a frame in the next buffer in ring order, and every later write goes to the open
 frame. The input writes beat 0 of every packet first and only once. The handover moves the fill buffer to the wait
 role. ``hand_ready`` is high while the wait role is free and the fill role holds a frame, and it falls only with a

@@ -390,12 +390,12 @@ libraries, macros and constraints of the runs above. ``make synth`` starts it af
 constraints of ``syn/erf.sdc`` name only ``clk`` and the reset ports, so they apply to the decoder's ports as they are
 (``s_apb_*``, ``s_cw_*``, ``m_cw_*`` and ``irq`` take the input and output delays, and ``rst`` is cut). At this size
 each frame buffer bank holds 36 words of 256 bits, which is over the 4,096-bit limit, so the 32 banks become
-fakeregfile tiles. Every other array stays in flops.
+fakeregfile tiles. Every other array stays in flops. The deeper banks of the CIRC 64 macro build (see *Hard decoder
+units*, section Frame buffers) do not apply at this size.
 
-One run of ``make synth-hd`` gave the figures below. Each row is one unit instance of ``erf_hd_top``, and the slack
-is that of its worst endpoint with ideal clocks and wires by fan-out. The run came before the frame buffers' count of
-the arrival syndrome's weight was replaced by the core's pipelined count, which has the same three stages, and it was
-not repeated after that change.
+One run of ``make synth-hd`` on the RTL with the core's pipelined weight count in the frame buffers gave the figures
+below. Each row is one unit instance of ``erf_hd_top``, and the slack is that of its worst endpoint with ideal clocks
+and wires by fan-out.
 
 .. list-table::
    :header-rows: 1
@@ -409,46 +409,46 @@ not repeated after that change.
      - worst endpoint
    * - ``u_coltab``
      - ``erf_hd_coltab``
-     - 32,845
-     - 4,721
+     - 33,040
+     - 4,739
      - 0
-     - 741
-     - ``u_coltab/rd_entry_reg[11]``
+     - 679
+     - ``u_coltab/rd_entry_reg[6]``
    * - ``u_core``
      - ``erf_hd_core``
-     - 282,995
-     - 38,782
+     - 285,087
+     - 38,941
      - 0
-     - 799
-     - ``u_core/u_count.g_level[3].sum_reg[11]``
+     - 743
+     - ``u_core/u_select.partial_reg[2654]``
    * - ``u_frames``
      - ``erf_hd_frames``
-     - 66,178
-     - 39,404
+     - 70,239
+     - 39,936
      - 128
-     - 746
+     - 664
      - write address of a frame buffer tile, from ``u_in/valid_b_reg``
    * - ``u_in``
      - ``erf_hd_in``
-     - 52,964
-     - 6,904
+     - 52,930
+     - 6,891
      - 0
-     - 614
-     - ``u_in/syndrome_reg[781]``
+     - 630
+     - ``u_in/syndrome_reg[534]``
    * - ``u_out``
      - ``erf_hd_out``
-     - 18,328
-     - 2,690
+     - 18,302
+     - 2,688
      - 0
-     - 625
+     - 440
      - ``u_out/u_flips.up_total_reg[15]``
    * - ``u_regs``
      - ``erf_hd_regs``
-     - 2,744
+     - 2,755
      - 364
      - 0
-     - 92
-     - ``u_regs/count_reg[231]``
+     - 282
+     - ``u_regs/count_reg[229]``
    * - (top)
      - ``erf_hd_top``
      - 139
@@ -458,15 +458,16 @@ not repeated after that change.
      -
    * - total
      -
-     - 456,193
-     - 92,915
+     - 462,492
+     - 93,608
      - 128
-     - 92
-     - ``u_regs/count_reg[231]``
+     - 282
+     - ``u_regs/count_reg[229]``
 
-The RAM macros are 128 fakeregfile_64x64 tiles, four for each bank. The design holds 60,261 registers. The layout
-estimate meets the 2,222 ps clock by 147 ps, and its latest path runs from ``u_in/valid_b_reg`` to the write data of
-a frame buffer tile. With ideal clocks and wires by fan-out the total negative slack is 0.
+The RAM macros are 128 fakeregfile_64x64 tiles, four for each bank. The design holds 61,173 registers. The layout
+estimate meets the 2,222 ps clock by 105 ps, and its latest path runs from ``u_in/valid_b_reg`` through the frame
+buffers' write steering to the write address of a frame buffer tile. With ideal clocks and wires by fan-out the total
+negative slack is 0. The run took 114 s of CPU time on two threads.
 
 No path failed, so no RTL was changed. The worst endpoint is a 32-bit statistics counter of the register unit, whose
 saturating add ends in a carry that selects all 32 bits, and that net counts unbuffered in the ideal timing.
