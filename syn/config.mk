@@ -48,11 +48,11 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# The decoder and the flow sequencer are dense with fakeregfile macros, which carry their pins on M4 along one long
-# side. The halo is wide across that side and narrow along the other, and the row halo takes the rows out of the
-# channels, so that no rail or via stack of the power grid lands beside a pin. The hook before global routing keeps
-# the router off M5 over the pins and takes M4 capacity away beside them.
-ifneq ($(filter $(DESIGN_NAME),erf_ldpc_dec erf_flow_seq),)
+# The decoder, the flow sequencer and the hard decoder's frame buffers are dense with fakeregfile macros, which carry
+# their pins on M4 along one long side. The halo is wide across that side and narrow along the other, and the row halo
+# takes the rows out of the channels, so that no rail or via stack of the power grid lands beside a pin. The hook
+# before global routing keeps the router off M5 over the pins and takes M4 capacity away beside them.
+ifneq ($(filter $(DESIGN_NAME),erf_ldpc_dec erf_flow_seq erf_hd_frames),)
 export MACRO_PLACE_HALO = 7 2
 export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 2
@@ -63,6 +63,11 @@ export HOLD_SLACK_MARGIN = 10
 endif
 ifeq ($(DESIGN_NAME),erf_ldpc_dec)
 export CORE_UTILIZATION = 30
+endif
+# The hard decoder's frame buffers hold 192 fakeregfile_32x46 tiles with few cells between them, and at 40 % the
+# tiles and their halos would not fit in the core.
+ifeq ($(DESIGN_NAME),erf_hd_frames)
+export CORE_UTILIZATION = 20
 endif
 ifeq ($(DESIGN_NAME),erf_cpl)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
@@ -79,6 +84,11 @@ export CORE_UTILIZATION = 30
 endif
 ifeq ($(DESIGN_NAME),erf_hd_core_flip)
 export CORE_UTILIZATION = 20
+endif
+# The core modules pass words down chains of registers with no logic between them. The routed flip module missed
+# hold at the fast corner by 1.94 ps on such a chain without a margin.
+ifneq ($(filter $(DESIGN_NAME),erf_hd_core_flip erf_hd_core_merge erf_hd_core_select),)
+export HOLD_SLACK_MARGIN = 10
 endif
 
 export TNS_END_PERCENT = 100
