@@ -446,14 +446,14 @@ GATE_TIMEOUT ?= 1800
 GATE_SIM = $(POPPY) sim -nospecify +incdir+rtl/common $(GATE_DIR)/gate/wrapper.v $(GATE_DIR)/gate/netlist.v \
   $(GATE_CELLS) -f $(ASAP7_LIST)
 
-# $(1) run name, $(2) sources and options
+# $(1) run name, $(2) sources and options, $(3) folder and $(4) command if not those of erf_top
 define gate_run
-@mkdir -p $(GATE_DIR)/gate
-@cd $(ROOT) && status=0; timeout $(GATE_TIMEOUT) $(GATE_SIM) $(2) --status $(GATE_DIR)/gate/$(1).status \
-	  > $(GATE_DIR)/gate/$(1).log 2>&1 || status=$$?; \
-	  tools/judge_test.sh gate_$(1) 1 $$status $(GATE_DIR)/gate/$(1).log $(GATE_DIR)/gate/$(1).status \
-	    > $(GATE_DIR)/gate/$(1).result; \
-	  cat $(GATE_DIR)/gate/$(1).result; grep -q '^PASS' $(GATE_DIR)/gate/$(1).result
+@mkdir -p $(or $(3),$(GATE_DIR))/gate
+@cd $(ROOT) && status=0; timeout $(GATE_TIMEOUT) $(or $(4),$(GATE_SIM)) $(2) \
+	  --status $(or $(3),$(GATE_DIR))/gate/$(1).status > $(or $(3),$(GATE_DIR))/gate/$(1).log 2>&1 || status=$$?; \
+	  tools/judge_test.sh gate_$(1) 1 $$status $(or $(3),$(GATE_DIR))/gate/$(1).log \
+	    $(or $(3),$(GATE_DIR))/gate/$(1).status > $(or $(3),$(GATE_DIR))/gate/$(1).result; \
+	  cat $(or $(3),$(GATE_DIR))/gate/$(1).result; grep -q '^PASS' $(or $(3),$(GATE_DIR))/gate/$(1).result
 endef
 
 .PHONY: pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test
@@ -473,3 +473,30 @@ pnr-gate-reset:
 pnr-gate-test: top-cases
 	$(call gate_run,test,-f dv/tb/erf_tb.f $(TOP_CSRC) --top erf_tb_top $(addprefix -G,$(GATE_PARAMS)) --seed 1 \
 	  +TEST=case +CASE_DIR=$(TOP_CASES)/$(GATE_CASE))
+
+# Gate level of the hard decoder: the synthesized netlist of erf_hd_top at the layout's CIRC, run in the same way. The
+# block test is one model case through the block testbench, and the port checker binds to the wrapper.
+HD_GATE_DIR := $(PNR_DIR)/$(HD_TOP)
+HD_GATE_PARAMS = CIRC=$(PNR_CIRC)
+HD_GATE_CASE := outcomes
+HD_GATE_SIM = $(POPPY) sim -nospecify +incdir+rtl/common +incdir+rtl/hd $(HD_GATE_DIR)/gate/wrapper.v \
+  $(HD_GATE_DIR)/gate/netlist.v $(GATE_CELLS) -f $(HD_ASAP7_LIST)
+
+.PHONY: pnr-hd-synth-top pnr-hd-gate-netlist pnr-hd-gate-reset pnr-hd-gate-test
+pnr-hd-synth-top:
+	$(call run_synth,$(HD_GATE_DIR)/synth,$(HD_TOP),$(HD_LIST),$(HD_GATE_PARAMS))
+
+pnr-hd-gate-netlist:
+	@rm -rf $(HD_GATE_DIR)/gate && mkdir -p $(HD_GATE_DIR)/gate
+	@cd $(ROOT) && $(PYTHON) dv/gate/netlist_wrapper.py --top $(HD_TOP) --netlist $(HD_GATE_DIR)/synth/netlist.v \
+	  --out-netlist $(HD_GATE_DIR)/gate/netlist.v --out-wrapper $(HD_GATE_DIR)/gate/wrapper.v $(HD_GATE_PARAMS)
+
+# from an unknown state through reset, every control output known
+pnr-hd-gate-reset:
+	$(call gate_run,hd_reset,dv/gate/erf_hd_gate_reset_tb.sv --top erf_hd_gate_reset_tb,$(HD_GATE_DIR),$(HD_GATE_SIM))
+
+# one block test, every outcome class with input gaps and output backpressure
+pnr-hd-gate-test:
+	$(call gate_run,hd_test,-f dv/tb_hd/erf_hd_bench.f $(HD_TB_CSRC) --top erf_hd_tb_top \
+	  $(addprefix -G,$(HD_GATE_PARAMS)) --seed 1 +CASE_DIR=dv/tests/cases/hd_$(HD_GATE_CASE) \
+	  $(addprefix +,$(HD_GAPPED)),$(HD_GATE_DIR),$(HD_GATE_SIM))
