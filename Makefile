@@ -8,7 +8,7 @@ include dv/hd_targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-regs-header lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets hd-targets
+.PHONY: coverage formal mutants synth synth-unit timing-doc pnr pnr-hd-gate targets hd-targets
 
 # Units whose mutants run in CI. The hard decoder (hd) stays out while four of its rows survive without a proof, as
 # dv/mutants/mutants.rst and the known issues say, and make mutants MUTANT_UNITS=hd runs its rows alone.
@@ -37,6 +37,7 @@ help:
 	@echo "make timing-doc   write the results of the last make synth into doc/timing.rst"
 	@echo "make pnr          lay out every unit at CIRC 64, prove it, and run the top's netlist (not in CI)"
 	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
+	@echo "make pnr-hd-gate  run the hard decoder's CIRC 64 netlist from reset and through one block test"
 	@echo "make clean        remove build/"
 
 lint: $(LINT_TARGETS) lint-regs-header
@@ -116,3 +117,13 @@ pnr:
 	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) || status=1; \
 	  if [ $$status -eq 0 ]; then echo "pnr: every unit signed off, and the netlist of $(TOP) passed at gate level"; \
 	  else echo "pnr: FAILED"; fi; exit $$status
+
+# Gate level of the hard decoder at the layout's CIRC, outside CI: its netlist from an unknown state through reset,
+# and one block test. Both runs are made even if the first fails.
+pnr-hd-gate:
+	@$(MAKE) --no-print-directory pnr-hd-synth-top
+	@$(MAKE) --no-print-directory pnr-hd-gate-netlist
+	@status=0; $(MAKE) --no-print-directory pnr-hd-gate-reset || status=1; \
+	  $(MAKE) --no-print-directory pnr-hd-gate-test || status=1; \
+	  if [ $$status -eq 0 ]; then echo "pnr: the netlist of erf_hd_top passed at gate level"; \
+	  else echo "pnr: erf_hd_top at gate level FAILED"; fi; exit $$status
