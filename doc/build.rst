@@ -72,6 +72,9 @@ Targets
        (see the layout document). It runs outside CI and took about an hour on four threads.
    * - ``make pnr-UNIT``
      - the same for one unit module, for example ``make pnr-erf_regs``
+   * - ``make pnr-hd-gate``
+     - synthesizes the hard decoder at ``CIRC`` 64 with the macros and runs its netlist from an unknown state through
+       reset and through one block test, outside CI (see the layout document)
    * - ``make clean``
      - removes ``build/``
 

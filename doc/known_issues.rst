@@ -165,16 +165,24 @@ are met. Its closure is partly done, so the items below are open.
        zero-syndrome commit, are still checked by concurrent assertions in simulation only. The core has about 250,000
        cells at CIRC 64, too many for a direct proof.
    * - Synthesis and layout
-     - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. One run gave 456,193
-       cells, 92,915 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 147 ps in the layout
-       estimate and by 92 ps with ideal clocks, with no path changed (Timing, section Hard decoder). It is not in
-       ``make pnr`` and was not laid out. At CIRC 64, the layout size, each frame buffer bank of 2,304 bits stays in
-       flops below the RAM wrapper's 4,096-bit limit, and unit synthesis runs during design gave 307,770 cells for
-       the frame buffers and 254,422 for the core, far more than a unit at the layout size should be. A trial
-       outside the repository that gave each bank a depth of 32 words at CIRC 64, so that the wrapper maps it to
-       macro tiles, brought the frame buffers to 51,257 cells. It is not applied, because its address padding needs a
-       form that stays legal Verilog-2005 at CIRC 256 and the tests were not run on it. The core needs a plan of its
-       own before it is laid out.
+     - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. The last run gave
+       462,492 cells, 93,608 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 105 ps in the
+       layout estimate and by 282 ps with ideal clocks, with no path changed (Timing, section Hard decoder). It is not
+       in ``make pnr`` and was not laid out. At CIRC 64, the layout size, a frame buffer bank holds 2,304 bits, below
+       the RAM wrapper's 4,096-bit limit, and in flops the frame buffers came to 307,770 cells. The macro build now
+       gives such a bank 32 words, so that it maps to register-file tiles (Hard decoder units, section Frame buffers).
+       ``make synth-unit UNIT=erf_hd_frames PARAMS="CIRC=64" LIST=rtl/hd/erf_hd.f`` then gives 52,267 cells, 192
+       fakeregfile_32x46 tiles and a worst slack of 240 ps with ideal clocks. CIRC 128 and 256 keep their banks. Only
+       ``hd_frames_c64_asap7`` and ``hd_top_random_asap7`` simulate the deeper banks, and every other frame buffer and
+       block test runs the flop build. The core, 246,827 cells in the block at CIRC 64, needs a plan of its own before
+       it is laid out.
+   * - Gate level
+     - ``make pnr-hd-gate`` synthesizes the block at CIRC 64 with the macros (391,311 cells, 192 tiles) and runs the
+       netlist from an unknown state through reset and through the block test ``hd_outcomes`` on seed 1. Both passed
+       (Layout, section Gate level). Only that one case runs at gate level, and the netlist is not laid out or proved
+       equal to the RTL. That synthesis misses the clock by 6 ps with ideal clocks (31 ps in all) at a statistics
+       counter of the register unit, ``u_regs/count_reg[229]``, while its layout estimate meets it by 140 ps. The same
+       endpoint meets it by 282 ps at CIRC 256, and no RTL was changed for it.
    * - Mutant rows
      - Rows M037 to M052 were drawn for the block's units. M052 is proved equivalent. M038, M041, M043 and M048,
        faults in reset values, survive their tests and have no finished proof. M041 and M048 need a proof from reset

@@ -55,6 +55,18 @@ Steps
      - ``pnr-gate-test``
      - ``erf_top/gate/test.log``
      - ``TEST PASSED``
+   * - synthesis of the hard decoder
+     - ``pnr-hd-synth-top``
+     - ``erf_hd_top/synth``
+     - as for a unit
+   * - its reset from an unknown state
+     - ``pnr-hd-gate-reset``
+     - ``erf_hd_top/gate/hd_reset.log``
+     - ``TEST PASSED``
+   * - one block test of the hard decoder
+     - ``pnr-hd-gate-test``
+     - ``erf_hd_top/gate/hd_test.log``
+     - ``TEST PASSED``
 
 ``make pnr`` runs every unit even when one fails, and ends with a table of all units and a line that says whether
 everything passed.
@@ -216,6 +228,17 @@ a register left out of reset.
 The top-level test is ``hard_offset_set`` on seed 1 at ``CONTEXTS`` 32 and ``STRIPE_MAX`` 31: four jobs go from the
 job queue through hard retries and decodes to completion and DRAM writes, checked by the scoreboard against the
 reference model.
+
+The hard decoder is not yet part of ``make pnr``, and ``make pnr-hd-gate`` runs the same two checks on its netlist at
+``CIRC`` 64 with the macros. ``dv/gate/erf_hd_gate_reset_tb.sv`` holds ``rst`` for 10 cycles from an unknown state.
+The block leaves reset disabled, so from the last reset cycle on ``s_cw_tready``, ``m_cw_tvalid`` and ``irq`` must be
+known and low for 200 cycles, although a beat with the first-beat flag is offered all the while, and ``s_apb_pready``
+and ``s_apb_pslverr`` must be known. ``s_apb_pready`` must also be low in reset. Reads of ``ID``, ``BUILD``, ``CTRL``
+and ``STATUS`` start in the first cycle after reset and must return the reset values of the specification without
+``PSLVERR``. With ``rst`` never asserted the same testbench reports 205 errors and fails. The block test is the case
+``hd_outcomes`` on seed 1 with 30 % input gaps and the output ready 70 % of cycles: 13 packets that cover every
+outcome, checked beat by beat and record by record against the reference model. The block testbench and its port
+checker (``dv/tb_hd/erf_hd_bench.f``) bind to the wrapper as they do to the RTL.
 
 Results
 -------
@@ -483,3 +506,8 @@ either unit.
 At gate level the netlist of ``erf_top`` (356,788 cells at CIRC 64) passed both tests in the same run. The reset test
 checked 2,010 samples of the control outputs with no unknown value and read both registers as expected. The top-level
 test ran four jobs to completion with 2,251 checks and no error.
+
+The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,311 cells, 192 ``fakeregfile_32x46`` tiles, from
+``pnr-hd-synth-top``) passed both of its tests in one run of ``make pnr-hd-gate``. The reset test checked 201 samples
+of the control outputs and read the four registers as expected. The block test matched 416 output beats in 13
+packets with 3,610 checks and no error.

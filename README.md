@@ -78,8 +78,8 @@ codeword read from NAND passes through it at 256 bits per cycle. It corrects wha
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
 uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new. Its targets are measured and met
 (below), and its frame buffers' ring of roles is proved. Its units are not yet in the coverage report, it is
-synthesized at full size (`make synth-hd`) but not laid out, and its other proofs are open
-([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
+synthesized at full size (`make synth-hd`) and its CIRC 64 netlist passes at gate level, but it is not laid out, and
+its other proofs are open ([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
 
 ```
     APB4                                   codewords in (AXIS 256)            information bits out (AXIS 256)
@@ -141,6 +141,8 @@ field of the 7,000 packets with the model. The full tables are in
 | mean iterations at the same rates | 2.02 / 2.76 / 3.63 / 5.29 / 9.30 / 15.09 | printed beside belief propagation | `make hd-targets` |
 | belief propagation on hard-decision LLRs, model only | frame error rate 0 at every rate, 1.90 to 5.38 iterations | reference | `make hd-targets` |
 | last input beat to first output beat, core and output free | at most 24 + 36 I cycles (14 without decoding), worst excess -8 cycles over 6,001 frames | at most 32 + 36 I | `make hd-targets` |
+| full-size synthesis, CIRC 256, ASAP7 slow corner | 462,492 cells, 93,608 um2, 128 RAM macros, 450 MHz met by 105 ps (layout estimate) | 450 MHz | `make synth-hd` |
+| synthesized block at gate level, CIRC 64 | reset from X and the block test `hd_outcomes` passed | pass | `make pnr-hd-gate` |
 
 ## Building and testing
 
