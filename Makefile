@@ -8,7 +8,7 @@ include dv/hd_targets.mk
 include tools/flow.mk
 
 .PHONY: help lint lint-regs-header lint-common elab elab-common test test-unit test-model clean
-.PHONY: coverage formal mutants synth synth-unit timing-doc pnr pnr-hd targets hd-targets
+.PHONY: coverage formal mutants synth synth-unit timing-doc pnr pnr-hd pnr-hd-gate targets hd-targets
 
 # Units whose mutants run in CI. The hard decoder (hd) stays out while four of its rows survive without a proof, as
 # dv/mutants/mutants.rst and the known issues say, and make mutants MUTANT_UNITS=hd runs its rows alone.
@@ -35,10 +35,10 @@ help:
 	@echo "make synth-unit   the same for one module: UNIT=module PARAMS=\"NAME=VALUE ...\" [LIST=\"lists\"]"
 	@echo "make synth-hd     synthesize the hard decoder alone at CIRC 256"
 	@echo "make timing-doc   write the results of the last make synth into doc/timing.rst"
-	@echo "make pnr          lay out every unit of both blocks at CIRC 64, prove it, and run the netlist of erf_top"
-	@echo "                  (not in CI)"
+	@echo "make pnr          lay out and prove every unit of both blocks at CIRC 64, and run both netlists (not in CI)"
 	@echo "make pnr-UNIT     the same for one unit module, for example make pnr-erf_regs"
-	@echo "make pnr-hd       lay out and prove every unit of the hard decoder at CIRC 64 (not in CI)"
+	@echo "make pnr-hd       the hard decoder's part of make pnr alone"
+	@echo "make pnr-hd-gate  run the hard decoder's CIRC 64 netlist from reset and through one block test"
 	@echo "make clean        remove build/"
 
 lint: $(LINT_TARGETS) lint-regs-header
@@ -118,12 +118,25 @@ pnr:
 	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) || status=1; \
 	  $(MAKE) --no-print-directory pnr-hd || status=1; \
 	  if [ $$status -eq 0 ]; then \
-	    echo "pnr: every unit of both blocks signed off, and the netlist of $(TOP) passed at gate level"; \
+	    echo "pnr: every unit of both blocks signed off, and both netlists passed at gate level"; \
 	  else echo "pnr: FAILED"; fi; exit $$status
 
-# The hard decoder's units, laid out and proved like those of erf_top. A failing unit does not stop the others.
+# The hard decoder's units, laid out and proved like those of erf_top, then its netlist at gate level. A failing unit
+# does not stop the others.
 pnr-hd:
 	@status=0; for unit in $(PNR_HD_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	  $(MAKE) --no-print-directory pnr-hd-gate || status=1; \
 	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_HD_UNITS) || status=1; \
-	  if [ $$status -eq 0 ]; then echo "pnr-hd: every unit of $(HD_TOP) signed off"; \
+	  if [ $$status -eq 0 ]; then \
+	    echo "pnr-hd: every unit of $(HD_TOP) signed off, and its netlist passed at gate level"; \
 	  else echo "pnr-hd: FAILED"; fi; exit $$status
+
+# Gate level of the hard decoder at the layout's CIRC, outside CI: its netlist from an unknown state through reset,
+# and one block test. Both runs are made even if the first fails.
+pnr-hd-gate:
+	@$(MAKE) --no-print-directory pnr-hd-synth-top
+	@$(MAKE) --no-print-directory pnr-hd-gate-netlist
+	@status=0; $(MAKE) --no-print-directory pnr-hd-gate-reset || status=1; \
+	  $(MAKE) --no-print-directory pnr-hd-gate-test || status=1; \
+	  if [ $$status -eq 0 ]; then echo "pnr: the netlist of erf_hd_top passed at gate level"; \
+	  else echo "pnr: erf_hd_top at gate level FAILED"; fi; exit $$status
