@@ -72,6 +72,12 @@ endif
 ifeq ($(DESIGN_NAME),erf_cpl)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
+# The frame buffers' clock tree reaches its registers about 640 ps late at the slow corner, so the 1,024 syndrome bits
+# and the records that arrive on ports and go straight into registers missed hold by up to 245 ps. The first repair
+# used up its share of buffers with 2,619 endpoints still failing at the fast corner.
+ifeq ($(DESIGN_NAME),erf_hd_frames)
+export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
+endif
 
 # The hard decoder's core is laid out module by module, and its modules pass whole syndrome and edge-slot words between
 # them, so they have far more ports than their area gives edge for. These take a pin on every track, and the flip
