@@ -69,9 +69,13 @@ Targets
      - rewrites the results of ``erf_top`` in ``doc/timing.rst`` from the reports of the last ``make synth``
    * - ``make pnr``
      - synthesizes, lays out, checks and proves every unit at ``CIRC`` 64, and runs the synthesized top at gate level
-       (see the layout document). It runs outside CI and took about an hour on four threads.
+       (see the layout document), then does the same for the hard decoder with ``make pnr-hd``. It runs outside CI.
+       Suhl-ERF's part took about an hour on four threads.
    * - ``make pnr-UNIT``
      - the same for one unit module, for example ``make pnr-erf_regs``
+   * - ``make pnr-hd``
+     - the hard decoder's part of ``make pnr``: lays out, checks and proves each of its 11 units at ``CIRC`` 64 and
+       runs ``make pnr-hd-gate`` (see the timing document, section Hard decoder)
    * - ``make pnr-hd-gate``
      - synthesizes the hard decoder at ``CIRC`` 64 with the macros and runs its netlist from an unknown state through
        reset and through one block test, outside CI (see the layout document)

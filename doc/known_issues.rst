@@ -167,15 +167,29 @@ are met. Its closure is partly done, so the items below are open.
    * - Synthesis and layout
      - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. The last run gave
        462,492 cells, 93,608 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 105 ps in the
-       layout estimate and by 282 ps with ideal clocks, with no path changed (Timing, section Hard decoder). It is not
-       in ``make pnr`` and was not laid out. At CIRC 64, the layout size, a frame buffer bank holds 2,304 bits, below
+       layout estimate and by 282 ps with ideal clocks, with no path changed (Timing, section Hard decoder). At CIRC
+       64, the layout size, a frame buffer bank holds 2,304 bits, below
        the RAM wrapper's 4,096-bit limit, and in flops the frame buffers came to 307,770 cells. The macro build now
        gives such a bank 32 words, so that it maps to register-file tiles (Hard decoder units, section Frame buffers).
        ``make synth-unit UNIT=erf_hd_frames PARAMS="CIRC=64" LIST=rtl/hd/erf_hd.f`` then gives 52,267 cells, 192
        fakeregfile_32x46 tiles and a worst slack of 240 ps with ideal clocks. CIRC 128 and 256 keep their banks. Only
        ``hd_frames_c64_asap7`` and ``hd_top_random_asap7`` simulate the deeper banks, and every other frame buffer and
-       block test runs the flop build. The core, 246,827 cells in the block at CIRC 64, needs a plan of its own before
-       it is laid out.
+       block test runs the flop build.
+   * - Layout
+     - ``make pnr-hd``, which ``make pnr`` runs, lays the block out at CIRC 64 in eleven units, the core module by
+       module (Timing, section Hard decoder). Ten units sign off, and all eleven route with no DRC violation and no
+       open net and are proved equal to their RTL. Each unit was measured by its own ``make pnr-UNIT`` run.
+       ``erf_hd_core_flip`` misses hold at the fast corner after two attempts, by 0.35 ps at two endpoints (best
+       figure), in the register chain that carries the new decisions to the commit. Its repair after clock tree
+       synthesis stops at its share of buffers with thousands of chain bits still inside the 10 ps margin. The
+       frame buffers' own larger repair (``syn/hold_buffers.tcl``) would be the next step, and was not tried.
+   * - Layout of the frame buffers
+     - The frame buffers sign off only with 44,273 hold buffers among their 174,599 cells, because the ports carry
+       the block's minimum input delay of 67 ps while the unit's own clock tree is about 640 ps deep. Three of the
+       buffers drive a slew of up to 483 ps against the limit of 320 ps, which the sign-off check does not count.
+       Inside the block the same ports are driven from registers on one clock tree, so neither figure says much about
+       the block laid out whole, which was not tried. The core control's fast-corner hold slack of 0.61 ps is the
+       thinnest of the units that pass.
    * - Gate level
      - ``make pnr-hd-gate`` synthesizes the block at CIRC 64 with the macros (391,311 cells, 192 tiles) and runs the
        netlist from an unknown state through reset and through the block test ``hd_outcomes`` on seed 1. Both passed

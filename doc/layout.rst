@@ -8,6 +8,10 @@ own with the parameters that ``erf_top`` gives it, and lays it out with the stoc
 routed netlist of every unit is then proved equal to the unit's RTL. Finally the synthesized netlist of the whole
 ``erf_top`` at the same parameters runs two tests at gate level.
 
+The hard decoder follows in the same way (``make pnr-hd``). Its eleven units, the core taken module by module, use the
+same flow, settings and sign-off check, and their settings and results are in the timing document, section Hard
+decoder.
+
 Every unit is laid out from the same ``syn/config.mk`` and ``syn/erf.sdc``. The SDC applies to whatever ports the
 design has, so each unit's own ports get the minimum and maximum input and output delays that the ports of the top
 get. A unit port that meets another unit inside ``erf_top`` is therefore timed as if 30 percent of the clock were
@@ -229,8 +233,8 @@ The top-level test is ``hard_offset_set`` on seed 1 at ``CONTEXTS`` 32 and ``STR
 job queue through hard retries and decodes to completion and DRAM writes, checked by the scoreboard against the
 reference model.
 
-The hard decoder is not yet part of ``make pnr``, and ``make pnr-hd-gate`` runs the same two checks on its netlist at
-``CIRC`` 64 with the macros. ``dv/gate/erf_hd_gate_reset_tb.sv`` holds ``rst`` for 10 cycles from an unknown state.
+For the hard decoder, ``make pnr-hd-gate`` runs the same two checks on its netlist at ``CIRC`` 64 with the macros.
+``make pnr-hd`` runs it after the decoder's own units, and ``make pnr`` runs ``make pnr-hd`` after Suhl-ERF. ``dv/gate/erf_hd_gate_reset_tb.sv`` holds ``rst`` for 10 cycles from an unknown state.
 The block leaves reset disabled, so from the last reset cycle on ``s_cw_tready``, ``m_cw_tvalid`` and ``irq`` must be
 known and low for 200 cycles, although a beat with the first-beat flag is offered all the while, and ``s_apb_pready``
 and ``s_apb_pslverr`` must be known. ``s_apb_pready`` must also be low in reset. Reads of ``ID``, ``BUILD``, ``CTRL``

@@ -472,3 +472,274 @@ negative slack is 0. The run took 114 s of CPU time on two threads.
 No path failed, so no RTL was changed. The worst endpoint is a 32-bit statistics counter of the register unit, whose
 saturating add ends in a carry that selects all 32 bits, and that net counts unbuffered in the ideal timing.
 ``syn/erf.sdc`` holds the decoder's only timing exception, the reset cut described above.
+
+Layout at CIRC 64
+~~~~~~~~~~~~~~~~~
+
+``make pnr-hd`` lays the hard decoder out at ``CIRC`` 64 unit by unit, with the flow, settings and sign-off check of
+Suhl-ERF's units (Layout, sections Steps and Sign-off check), and ``make pnr`` runs it after them. The eleven units of
+``PNR_HD_UNITS`` in ``syn/config.mk`` synthesize to 391,335 cells together, far past the 40,000 cells up to which a
+block is laid out whole. The core alone comes to 250,292 cells, so its six modules are units of their own, and
+``erf_hd_top`` and ``erf_hd_core``, which hold only wiring, are not laid out. Every unit takes the parameters that its
+parent gives it, ``CIRC`` 64 for all but the syndrome count, which takes ``BITS`` 1024 and ``RADIX`` 16. In the macro
+build the frame buffer banks are deepened to one row of register-file tiles, as the units document describes, so the
+frame buffers synthesize to 52,267 cells and 192 ``fakeregfile_32x46`` tiles.
+
+Each unit's ports are timed with 30 percent of the clock on the far side, as in Suhl-ERF. Most of them meet another
+unit inside the block, so this is the same budget the units are written to. ``make pnr-erf_hd_in`` (or any other unit
+module) runs one unit with its four steps.
+
+The units that differ from the defaults of ``syn/config.mk`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - settings
+     - why
+   * - ``erf_hd_core_synd``, ``erf_hd_core_flip``, ``erf_hd_core_select``
+     - ``PLACE_PINS_ARGS`` = ``-min_distance 1 -min_distance_in_tracks``
+     - The modules pass whole syndrome and slot words between them and have 3,077 to 8,197 ports. With a pin on every
+       second track, the syndrome register's 3,077 pins did not fit the 185 um perimeter of its die.
+   * - ``erf_hd_core_synd``, ``erf_hd_core_flip``
+     - ``CORE_UTILIZATION`` 30 and 20
+     - The die is sized for the ports rather than the cells.
+   * - ``erf_hd_core_flip``, ``erf_hd_core_merge``, ``erf_hd_core_select``
+     - ``HOLD_SLACK_MARGIN`` 10
+     - Words pass down chains of registers with no logic between them.
+   * - ``erf_hd_frames``
+     - the settings of the decoder and the flow sequencer under Macro pin edges in the layout document, and
+       ``CORE_UTILIZATION`` 20
+     - The unit is packed with ``fakeregfile_32x46`` tiles, which carry their pins on one long edge, and at 40 % the
+       tiles and their halos would not fit in the core.
+   * - ``erf_hd_frames``
+     - ``POST_CTS_TCL`` = ``syn/hold_buffers.tcl``, the completion unit's hold repair with room for buffers up to
+       40 % of the cells
+     - The 1,024 syndrome bits and the records go from the ports straight into registers and tiles, and the clock
+       tree reaches them far later than the port delays assume (see below).
+
+Results
+^^^^^^^
+
+Each unit was measured by its own run of ``make pnr-UNIT``, the target that ``make pnr-hd`` runs for it, on the current
+RTL. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
+Slacks are in ps after extraction of the routed design. Layout and proof times are wall-clock seconds on four threads
+of a shared machine. Every unit routes with no DRC violation and no open net, has no timing exception left and is
+proved equal to its RTL. Every unit but ``erf_hd_core_flip`` meets setup and hold at both corners. Together the
+units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and macro area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - synthesized cells
+     - cells
+     - RAM macros
+     - area (um\ :sup:`2`)
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - open nets
+     - layout (s)
+     - equivalence (s)
+   * - ``erf_hd_regs``
+     - 2,625
+     - 3,325
+     - 0
+     - 403
+     - 639
+     - 25.86
+     - 743
+     - 21.17
+     - 0
+     - 0
+     - 69
+     - equal (5)
+   * - ``erf_hd_core_ctrl``
+     - 596
+     - 881
+     - 0
+     - 105
+     - 661
+     - 6.55
+     - 757
+     - 0.61
+     - 0
+     - 0
+     - 54
+     - equal (1)
+   * - ``erf_hd_core_synd``
+     - 4,663
+     - 10,386
+     - 0
+     - 1,163
+     - 1,108
+     - 34.85
+     - 1,345
+     - 20.15
+     - 0
+     - 0
+     - 102
+     - equal (5)
+   * - ``erf_hd_core_count``
+     - 2,940
+     - 4,333
+     - 0
+     - 526
+     - 946
+     - 62.53
+     - 1,245
+     - 21.04
+     - 0
+     - 0
+     - 76
+     - equal (6)
+   * - ``erf_hd_out``
+     - 18,643
+     - 24,162
+     - 0
+     - 3,084
+     - 457
+     - 25.41
+     - 643
+     - 3.53
+     - 0
+     - 0
+     - 124
+     - equal (27)
+   * - ``erf_hd_coltab``
+     - 28,040
+     - 32,757
+     - 0
+     - 4,436
+     - 690
+     - 48.71
+     - 1,124
+     - 24.55
+     - 0
+     - 0
+     - 171
+     - equal (28)
+   * - ``erf_hd_in``
+     - 39,468
+     - 47,677
+     - 0
+     - 5,547
+     - 458
+     - 38.15
+     - 658
+     - 4.61
+     - 0
+     - 0
+     - 167
+     - equal (25)
+   * - ``erf_hd_core_flip``
+     - 14,659
+     - 35,906
+     - 0
+     - 4,150
+     - 1,014
+     - 25.04
+     - 1,268
+     - -0.35 (missed)
+     - 0
+     - 0
+     - 99
+     - equal (8)
+   * - ``erf_hd_core_select``
+     - 74,371
+     - 102,476
+     - 0
+     - 12,769
+     - 616
+     - 39.70
+     - 1,093
+     - 8.14
+     - 0
+     - 0
+     - 349
+     - equal (17)
+   * - ``erf_hd_core_merge``
+     - 153,063
+     - 204,896
+     - 0
+     - 22,591
+     - 546
+     - 44.62
+     - 1,155
+     - 7.15
+     - 0
+     - 0
+     - 470
+     - equal (65)
+   * - ``erf_hd_frames``
+     - 52,267
+     - 174,599
+     - 192
+     - 36,409
+     - 90
+     - 7.79
+     - 570
+     - 15.35
+     - 0
+     - 0
+     - 891
+     - equal (40)
+
+The tightest figures are the fast-corner hold slacks of the core control (0.61 ps), the output unit (3.53 ps) and the
+input unit (4.61 ps), and the missed hold of the flip module. The merge module, at 204,896 cells, is the largest unit
+laid out in the repository, and it routed in under eight minutes.
+
+Two units needed a second attempt, and the flip module missed after its second. Every other unit signed off at its
+first attempt with the settings above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - attempt
+     - settings
+     - result
+   * - ``erf_hd_core_synd``
+     - 1
+     - the defaults
+     - Pin placement refused the design, because 3,077 pins need more than the 1,868 positions on a 185 um
+       perimeter.
+   * - ``erf_hd_core_synd``
+     - 2
+     - a pin on every track, utilization 30 %
+     - signed off, see the table above
+   * - ``erf_hd_core_flip``
+     - 1
+     - a pin on every track, utilization 20 %
+     - Hold at the fast corner missed by 1.94 ps at 55 endpoints, all in the chain from ``back_dec_reg`` through
+       ``merge_dec_reg`` to ``commit_dec_reg``. Everything else met, and the routed netlist was proved equal in 15 s.
+       Layout 117 s.
+   * - ``erf_hd_core_flip``
+     - 2
+     - as attempt 1 with a hold margin of 10 ps
+     - Hold at the fast corner missed by 0.35 ps at two endpoints (``merge_dec_reg[359]`` and ``[518]``). The repair
+       after clock tree synthesis found 4,090 endpoints inside the margin and stopped at its limit of 4,987 buffers,
+       so many chain bits kept less than the margin, and two fell below zero once routed. Layout 99 s. This is the run
+       in the table above.
+   * - ``erf_hd_frames``
+     - 1
+     - the macro pin edge settings, utilization 20 %
+     - No DRC violation, every net routed and the netlist proved equal in 36 s, but hold missed by 244.71 ps at the
+       slow corner (938 endpoints) and 170.50 ps at the fast one (2,619), setup by 2.50 ps at one tile's write data,
+       and 21 pins exceeded the slew limit. The repair after clock tree synthesis stopped at its limit of 20,740
+       buffers. Layout 478 s.
+   * - ``erf_hd_frames``
+     - 2
+     - as attempt 1 with ``syn/hold_buffers.tcl`` after clock tree synthesis
+     - signed off, see the table above
+
+In the frame buffers the clock tree reaches the registers about 640 ps after the clock port at the slow corner, and
+the tiles about 380 ps, over a die of 375 um by 375 um. The ports carry a minimum input delay of 67 ps, so each bit
+that goes from a port into a register or a tile needs that difference in buffers. In the routed unit 44,273 of the
+174,599 cells are hold buffers. Inside ``erf_hd_top`` these ports are driven by registers of the input unit and the
+core on the same clock tree, so the buffers come from laying the unit out alone with the block's port budget. Three
+of them drive loads that give a slew of up to 483 ps against a limit of 320 ps. The sign-off check does not count
+slew, and the known issues list them.
