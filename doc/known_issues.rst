@@ -178,11 +178,12 @@ are met. Its closure is partly done, so the items below are open.
    * - Layout
      - ``make pnr-hd``, which ``make pnr`` runs, lays the block out at CIRC 64 in eleven units, the core module by
        module (Timing, section Hard decoder). Ten units sign off, and all eleven route with no DRC violation and no
-       open net and are proved equal to their RTL. Each unit was measured by its own ``make pnr-UNIT`` run.
+       open net and are proved equal to their RTL, in one run of ``make pnr-hd``.
        ``erf_hd_core_flip`` misses hold at the fast corner after two attempts, by 0.35 ps at two endpoints (best
        figure), in the register chain that carries the new decisions to the commit. Its repair after clock tree
        synthesis stops at its share of buffers with thousands of chain bits still inside the 10 ps margin. The
-       frame buffers' own larger repair (``syn/hold_buffers.tcl``) would be the next step, and was not tried.
+       larger repair that the frame buffers and the completion unit take (``syn/hold_buffers.tcl``) would be the next
+       step, and was not tried.
    * - Layout of the frame buffers
      - The frame buffers sign off only with 44,273 hold buffers among their 174,599 cells, because the ports carry
        the block's minimum input delay of 67 ps while the unit's own clock tree is about 640 ps deep. Three of the

@@ -521,8 +521,8 @@ The units that differ from the defaults of ``syn/config.mk`` are these.
 Results
 ^^^^^^^
 
-Each unit was measured by its own run of ``make pnr-UNIT``, the target that ``make pnr-hd`` runs for it, on the current
-RTL. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
+Measured by one run of ``make pnr-hd`` on the current RTL, which took 41 minutes and gave the same figures as the
+attempts below, unit by unit. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
 Slacks are in ps after extraction of the routed design. Layout and proof times are wall-clock seconds on four threads
 of a shared machine. Every unit routes with no DRC violation and no open net, has no timing exception left and is
 proved equal to its RTL. Every unit but ``erf_hd_core_flip`` meets setup and hold at both corners. Together the
@@ -555,8 +555,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 21.17
      - 0
      - 0
-     - 69
-     - equal (5)
+     - 63
+     - equal (2)
    * - ``erf_hd_core_ctrl``
      - 596
      - 881
@@ -568,8 +568,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 0.61
      - 0
      - 0
-     - 54
-     - equal (1)
+     - 60
+     - equal (2)
    * - ``erf_hd_core_synd``
      - 4,663
      - 10,386
@@ -581,8 +581,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 20.15
      - 0
      - 0
-     - 102
-     - equal (5)
+     - 74
+     - equal (2)
    * - ``erf_hd_core_count``
      - 2,940
      - 4,333
@@ -594,8 +594,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 21.04
      - 0
      - 0
-     - 76
-     - equal (6)
+     - 55
+     - equal (5)
    * - ``erf_hd_out``
      - 18,643
      - 24,162
@@ -607,8 +607,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 3.53
      - 0
      - 0
-     - 124
-     - equal (27)
+     - 91
+     - equal (17)
    * - ``erf_hd_coltab``
      - 28,040
      - 32,757
@@ -620,8 +620,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 24.55
      - 0
      - 0
-     - 171
-     - equal (28)
+     - 130
+     - equal (26)
    * - ``erf_hd_in``
      - 39,468
      - 47,677
@@ -633,8 +633,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 4.61
      - 0
      - 0
-     - 167
-     - equal (25)
+     - 129
+     - equal (21)
    * - ``erf_hd_core_flip``
      - 14,659
      - 35,906
@@ -646,8 +646,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - -0.35 (missed)
      - 0
      - 0
-     - 99
-     - equal (8)
+     - 91
+     - equal (10)
    * - ``erf_hd_core_select``
      - 74,371
      - 102,476
@@ -659,8 +659,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 8.14
      - 0
      - 0
-     - 349
-     - equal (17)
+     - 327
+     - equal (21)
    * - ``erf_hd_core_merge``
      - 153,063
      - 204,896
@@ -672,8 +672,8 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 7.15
      - 0
      - 0
-     - 470
-     - equal (65)
+     - 507
+     - equal (37)
    * - ``erf_hd_frames``
      - 52,267
      - 174,599
@@ -685,12 +685,12 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - 15.35
      - 0
      - 0
-     - 891
-     - equal (40)
+     - 514
+     - equal (25)
 
 The tightest figures are the fast-corner hold slacks of the core control (0.61 ps), the output unit (3.53 ps) and the
 input unit (4.61 ps), and the missed hold of the flip module. The merge module, at 204,896 cells, is the largest unit
-laid out in the repository, and it routed in under eight minutes.
+laid out in the repository.
 
 Two units needed a second attempt, and the flip module missed after its second. Every other unit signed off at its
 first attempt with the settings above.
@@ -722,8 +722,8 @@ first attempt with the settings above.
      - as attempt 1 with a hold margin of 10 ps
      - Hold at the fast corner missed by 0.35 ps at two endpoints (``merge_dec_reg[359]`` and ``[518]``). The repair
        after clock tree synthesis found 4,090 endpoints inside the margin and stopped at its limit of 4,987 buffers,
-       so many chain bits kept less than the margin, and two fell below zero once routed. Layout 99 s. This is the run
-       in the table above.
+       so many chain bits kept less than the margin, and two fell below zero once routed. Layout 99 s. The run of
+       ``make pnr-hd`` in the table above repeated this result.
    * - ``erf_hd_frames``
      - 1
      - the macro pin edge settings, utilization 20 %
