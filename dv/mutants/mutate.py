@@ -288,9 +288,18 @@ def locate(row):
 
 def copy_tree(destination):
     shutil.rmtree(destination, ignore_errors=True)
-    # Bytecode caches stay out, because the model may be writing one while the tree is copied.
-    shutil.copytree(ROOT, destination, symlinks=True, ignore=lambda folder, names: [
-        n for n in names if (folder == ROOT and n in ("build", ".git")) or n == "__pycache__"])
+    # Only the tracked files are copied. Runs of other targets leave compiler scratch files in the tree for a moment,
+    # and a walk of the whole tree fails when one of them goes away under it.
+    listed = subprocess.run(["git", "-C", ROOT, "ls-files", "-z", "--cached"], capture_output=True, check=True).stdout
+    for name in sorted(set(filter(None, os.fsdecode(listed).split("\0")))):
+        source, target = os.path.join(ROOT, name), os.path.join(destination, name)
+        if not os.path.lexists(source):
+            continue
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        if os.path.islink(source):
+            os.symlink(os.readlink(source), target)
+        else:
+            shutil.copy2(source, target)
 
 
 def run_test(folder, test, limit):
