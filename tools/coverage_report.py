@@ -6,6 +6,7 @@ import glob
 import os
 import re
 import sys
+from collections import Counter
 
 
 def unit_of(source):
@@ -23,108 +24,85 @@ def main():
     parser.add_argument("--results", nargs="*", default=[], help="result files of the runs")
     args = parser.parse_args()
     units = [u for u in args.units.split(",") if u]
-    failures = []
 
     # exclusions, each with its reason
-    rules = []
+    rules = {}
     with open(args.exclusions, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
             words = line.split(None, 2)
             if words and not words[0].startswith("#"):
                 if len(words) < 3 or not re.fullmatch(r"\d+(-\d+)?", words[1]):
-                    sys.exit("coverage: %s:%d needs a file, a line or range and a reason" % (args.exclusions, number))
+                    sys.exit(f"coverage: {args.exclusions}:{number} needs a file, a line or range and a reason")
                 first, _, last = words[1].partition("-")
-                rules.append((words[0], int(first), int(last or first), words[2].strip(), number))
+                rules[number] = (words[0], int(first), int(last or first), words[2].strip())
     used = set()
 
     def excluded(source, line):
         """The reason of the exclusion that holds the line, if any, which then counts as used."""
-        for rule_source, first, last, reason, number in rules:
-            if rule_source == source and first <= line <= last:
-                used.add(number)
-                return reason
-        return None
+        number = next((n for n, (file, first, last, _) in rules.items() if file == source and first <= line <= last), 0)
+        used.add(number)
+        return rules[number][3] if number else None
 
-    # lines, the highest count of each
-    lines = {}
-    source = None
+    # lines, the highest count of each over instances
+    lines, source = Counter(), ""
     with open(args.info, encoding="utf-8") as handle:
         for text in handle:
-            if text.startswith("SF:"):
-                source = text[3:].strip()
-            elif text.startswith("DA:") and source:
-                number, count = text[3:].split(",")[:2]
-                lines[(source, int(number))] = max(lines.get((source, int(number)), 0), int(count))
+            source = text[3:].strip() if text.startswith("SF:") else source
+            if text.startswith("DA:"):
+                number, count = map(int, text[3:].split(",")[:2])
+                lines[source, number] = max(lines[source, number], count)
 
     # branch arms and cover points, each summed over instances
-    arms = {}
-    covers = {}
+    arms, covers = Counter(), Counter()
     with open(args.data, encoding="utf-8", errors="replace") as handle:
         for number, text in enumerate(handle, start=1):
-            point = re.match(r"^C '(.*)' (\d+)\s*$", text)
-            if not point:
-                if number == 1 and text.startswith("# SystemC::Coverage"):
-                    continue
-                sys.exit("coverage: line %d of %s is not a coverage point: %s" % (number, args.data, text[:80]))
-            fields = dict(item.partition("\002")[::2] for item in point.group(1).split("\001")[1:])
-            if fields.get("t") == "user":
-                key = (fields.get("f", ""), fields.get("l", ""), fields.get("o", ""), fields.get("h", ""))
-                covers[key] = covers.get(key, 0) + int(point.group(2))
-            elif fields.get("t") == "branch" and unit_of(fields.get("f", "")) in units:
-                key = (fields["f"], int(fields.get("l", "0")), fields.get("n"), fields.get("o"), fields.get("S"))
-                arms[key] = arms.get(key, 0) + int(point.group(2))
+            point = re.fullmatch(r"C '(.*)' (\d+)\s*", text)
+            if not point and not (number == 1 and text.startswith("# SystemC::Coverage")):
+                sys.exit(f"coverage: line {number} of {args.data} is not a coverage point: {text[:80]}")
+            field = dict.fromkeys("tflnoSh", "")
+            field.update(item.partition("\002")[::2] for item in (point[1] if point else "").split("\001")[1:])
+            if field["t"] == "user":
+                covers[field["f"], field["l"], field["o"], field["h"]] += int(point[2])
+            elif field["t"] == "branch" and unit_of(field["f"]) in units:
+                arms[field["f"], int(field["l"] or 0), field["n"], field["o"], field["S"]] += int(point[2])
 
-    # hit, counted and excluded lines and branch arms per unit
-    figures = {u: {"lines": [0, 0, 0], "branches": [0, 0, 0]} for u in units}
-    for kind, counts in (("lines", lines), ("branches", arms)):
-        for key, count in counts.items():
-            if unit_of(key[0]) in figures:
-                figure = figures[unit_of(key[0])][kind]
-                if excluded(key[0], key[1]) is not None:
-                    figure[2] += 1
-                else:
-                    figure[0] += count > 0
-                    figure[1] += 1
+    runs = {path: open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "" for path in args.results}
+    failures = [text or f"no result in {path}" for path, text in runs.items() if not text.startswith("PASS ")]
+    print(f"runs: {len(runs) - len(failures)} of {len(runs)} passed")
 
-    runs = [open(path, encoding="utf-8").read().strip() if os.path.exists(path) else "" for path in args.results]
-    failures += [text or "no result in %s" % path for path, text in zip(args.results, runs)
-                 if not text.startswith("PASS ")]
-    print("runs: %d of %d passed" % (sum(text.startswith("PASS ") for text in runs), len(runs)))
+    # hit and counted lines and branch arms per unit, and those excluded
     print("%-8s %18s %18s %10s" % ("unit", "lines", "branches", "excluded"))
-    for unit, figure in figures.items():
-        (line_hit, line_total, line_out), (arm_hit, arm_total, arm_out) = figure["lines"], figure["branches"]
-        line_share = 100.0 * line_hit / line_total if line_total else 0.0
-        arm_share = 100.0 * arm_hit / arm_total if arm_total else 0.0
-        print("%-8s %7d/%-6d %5.1f%% %7d/%-6d %5.1f%% %4d %4d" % (unit, line_hit, line_total, line_share, arm_hit,
-                                                                  arm_total, arm_share, line_out, arm_out))
-        sources = "\n".join(open(f, encoding="utf-8").read() for f in sorted(glob.glob("rtl/%s/*.v*" % unit)))
-        if not line_total and not arm_total and not re.search(r"^\s*(always|initial)\b", sources, re.M):
-            print("%-8s holds no procedural code, so it has no lines or branches to cover" % unit)
-        elif not line_total or not arm_total:
-            failures.append("%s: no coverage data" % unit)
-        elif min(line_share, arm_share) < args.limit:
-            failures.append("%s: lines %.1f%%, branches %.1f%%, under %.0f%%" % (unit, line_share, arm_share,
-                                                                               args.limit))
+    for unit in units:
+        row, left, shares = [unit], [], []
+        for counts in (lines, arms):
+            keys = [key for key in counts if unit_of(key[0]) == unit]
+            kept = [counts[key] for key in keys if excluded(key[0], key[1]) is None]
+            shares.append(100.0 * sum(count > 0 for count in kept) / len(kept) if kept else None)
+            row += [sum(count > 0 for count in kept), len(kept), shares[-1] or 0.0]
+            left.append(len(keys) - len(kept))
+        print("%-8s %7d/%-6d %5.1f%% %7d/%-6d %5.1f%% %4d %4d" % (*row, *left))
+        sources = [open(path, encoding="utf-8").read() for path in glob.glob(f"rtl/{unit}/*.v*")]
+        if shares == [None, None] and not re.search(r"^\s*(always|initial)\b", "\n".join(sources), re.M):
+            print(f"{unit:<8} holds no procedural code, so it has no lines or branches to cover")
+        elif None in shares:
+            failures.append(f"{unit}: no coverage data")
+        elif min(shares) < args.limit:
+            failures.append(f"{unit}: lines {shares[0]:.1f}%, branches {shares[1]:.1f}%, under {args.limit:.0f}%")
 
     # Cover points of the testbench and checkers. An excluded one still counts, and is printed with its reason.
-    left_out = []
-    for (source, line, _, where), count in sorted(covers.items()):
-        reason = excluded(source, int(line)) if count == 0 and line.isdigit() else None
-        if count == 0 and reason is not None:
-            left_out.append("excluded cover point, never hit: %s:%s in %s (%s)" % (source, line, where, reason))
-        elif count == 0:
-            failures.append("cover point never hit: %s:%s in %s" % (source, line, where))
-    print("cover points: %d of %d hit, %d excluded" % (sum(c > 0 for c in covers.values()), len(covers),
-                                                        len(left_out)))
-    for point in left_out:
-        print(point)
-
-    failures += ["exclusion on line %d of %s matches no coverage point" % (rule[4], args.exclusions)
-                 for rule in rules if rule[4] not in used]
-    for failure in failures:
-        print("FAIL " + failure)
-    print("coverage: %s" % ("passed" if not failures else "%d failures" % len(failures)))
-    return 0 if not failures else 1
+    missed = [(key, excluded(key[0], int(key[1])) if key[1].isdigit() else None)
+              for key, count in sorted(covers.items()) if count == 0]
+    left_out = [f"excluded cover point, never hit: {file}:{line} in {where} ({reason})"
+                for (file, line, _, where), reason in missed if reason is not None]
+    failures += [f"cover point never hit: {file}:{line} in {where}" for (file, line, _, where), reason in missed
+                 if reason is None]
+    print(f"cover points: {sum(c > 0 for c in covers.values())} of {len(covers)} hit, {len(left_out)} excluded")
+    failures += [f"exclusion on line {n} of {args.exclusions} matches no coverage point"
+                 for n in rules if n not in used]
+    for line in left_out + ["FAIL " + failure for failure in failures]:
+        print(line)
+    print("coverage: " + (f"{len(failures)} failures" if failures else "passed"))
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
