@@ -29,12 +29,11 @@ def main():
     rules = {}
     with open(args.exclusions, encoding="utf-8") as handle:
         for number, line in enumerate(handle, start=1):
-            words = line.split(None, 2)
-            if words and not words[0].startswith("#"):
-                if len(words) < 3 or not re.fullmatch(r"\d+(-\d+)?", words[1]):
+            if line.strip() and not line.lstrip().startswith("#"):
+                rule = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", line.strip())
+                if not rule:
                     sys.exit(f"coverage: {args.exclusions}:{number} needs a file, a line or range and a reason")
-                first, _, last = words[1].partition("-")
-                rules[number] = (words[0], int(first), int(last or first), words[2].strip())
+                rules[number] = (rule[1], int(rule[2]), int(rule[3] or rule[2]), rule[4])
     used = set()
 
     def excluded(source, line):
@@ -99,9 +98,8 @@ def main():
     print(f"cover points: {sum(c > 0 for c in covers.values())} of {len(covers)} hit, {len(left_out)} excluded")
     failures += [f"exclusion on line {n} of {args.exclusions} matches no coverage point"
                  for n in rules if n not in used]
-    for line in left_out + ["FAIL " + failure for failure in failures]:
-        print(line)
-    print("coverage: " + (f"{len(failures)} failures" if failures else "passed"))
+    print("\n".join(left_out + ["FAIL " + failure for failure in failures]
+                    + ["coverage: " + (f"{len(failures)} failures" if failures else "passed")]))
     return 1 if failures else 0
 
 

@@ -38,13 +38,13 @@ def report(folder, name, patterns={"line": r"(.*)"}):
     return sections
 
 
-def total(modules, name):
-    """Cells, area and RAM macros of a module with all its submodules."""
+def figures(modules, name, deep=True):
+    """Cells, area and RAM macros of a module, with all its submodules if deep."""
     module = modules[name]
-    figures = (module["cells"], module["area"], sum(module["macros"].values()))
-    for sub, count in module["submodules"].items():
-        figures = tuple(mine + count * theirs for mine, theirs in zip(figures, total(modules, sub)))
-    return figures
+    result = (module["cells"], module["area"], sum(module["macros"].values()))
+    for sub, count in module["submodules"].items() if deep else ():
+        result = tuple(mine + count * theirs for mine, theirs in zip(result, figures(modules, sub)))
+    return result
 
 
 def check(folder, top, status):
@@ -73,8 +73,8 @@ def check(folder, top, status):
         by_kind = {kind: [groups for k, groups in lines if k == kind] for kind in CELLS}
         if len(by_kind["total"]) != 1:
             raise ValueError(f"cells.txt gives no cell count for {name}")
-        macros = {cell: int(n) for n, cell in by_kind["cell"] if cell.startswith(("fakeram", "fakeregfile"))}
-        modules[name] = {"cells": int(by_kind["total"][0][0]), "area": float(by_kind["total"][0][1]), "macros": macros,
+        rams = {cell: int(n) for n, cell in by_kind["cell"] if cell.startswith(("fakeram", "fakeregfile"))}
+        modules[name] = {"cells": int(by_kind["total"][0][0]), "area": float(by_kind["total"][0][1]), "macros": rams,
                          "submodules": {sub: int(count) for count, sub in by_kind["submodule"]}}
     if len(modules) == 1:
         modules["design hierarchy"] = next(iter(modules.values()))
@@ -93,30 +93,28 @@ def check(folder, top, status):
     # instances of the kept modules in the top
     with open(os.path.join(folder, "netlist.v"), encoding="utf-8", errors="replace") as handle:
         body = re.search(r"^module\s+\\?%s\s*\((.*?)^endmodule" % re.escape(top), handle.read(), re.M | re.S)
-    instances = {instance: module for module, instance in re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\($",
-                                                                     body[1] if body else "", re.M)
-                 if module in modules}
+    pairs = re.findall(r"^\s+\\?(\S+)\s+\\?(\S+)\s*\($", body[1] if body else "", re.M)
+    instances = {instance: module for module, instance in pairs if module in modules}
 
     # cross-checks and the clock
     cells, registers, area, period, verdict, slack = headline.groups()
     slack = float(slack) if verdict == "met with" else -float(slack)
     whole, macros = modules["design hierarchy"], modules["design hierarchy"]["macros"]
-    unit_area = sum(total(modules, module)[1] for module in instances.values()) + modules[top]["area"]
+    area_sum = sum(figures(modules, module)[1] for module in instances.values()) + modules[top]["area"]
     tolerance = 0.1 + 1e-3 * whole["area"]
     problems = [problem for failed, problem in (
         (whole["cells"] != int(cells) or abs(whole["area"] - float(area)) > tolerance,
          f"cells.txt ({whole['cells']} cells, area {whole['area']:.1f}) and FLOW-040 ({cells}, {area}) disagree"),
-        (abs(unit_area - whole["area"]) > tolerance, f"unit areas add up to {unit_area:.1f}, not {whole['area']:.1f}"),
+        (abs(area_sum - whole["area"]) > tolerance, f"unit areas add up to {area_sum:.1f}, not {whole['area']:.1f}"),
         (sorted(instances) != sorted(set(paths) - {"(all)"}),
          f"units with cells {sorted(instances)} and with paths {sorted(paths)} differ"),
         (slack < 0, f"the layout estimate misses the {period} ps clock by {-slack:.0f} ps")) if failed]
 
     # summary
-    units = [[i, instances[i].split("__")[0], *total(modules, instances[i]), *min(paths.get(i, [(float("nan"), "-")]))]
-             for i in sorted(instances)]
-    glue = modules[top]
-    units += [["(top)", top, glue["cells"], glue["area"], sum(glue["macros"].values()), None, ""],
-              ["total", "", whole["cells"], whole["area"], sum(macros.values()), *min(paths["(all)"])]]
+    units = [[unit, module.split("__")[0], *figures(modules, module), *min(paths.get(unit, [(float("nan"), "-")]))]
+             for unit, module in sorted(instances.items())]
+    units += [["(top)", top, *figures(modules, top, deep=False), None, ""],
+              ["total", "", *figures(modules, "design hierarchy"), *min(paths["(all)"])]]
     layout = "%-12s %-22s %9s %11s %7s %10s  %s"
     rows = [layout % ("unit", "module", "cells", "area um2", "macros", "slack ps", "worst endpoint")]
     rows.append("-" * len(rows[0]))
