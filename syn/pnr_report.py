@@ -2,6 +2,7 @@
 """Sign-off check of one routed unit, read from the reports of OpenROAD-flow-scripts."""
 
 import argparse
+import itertools
 import json
 import os
 import re
@@ -27,14 +28,13 @@ def read(path, pattern=r"(?s).*"):
 
 def sdc_commands(path):
     """Each command of an SDC, its continued lines joined, with the comment block nearest above it."""
-    commands, block, comment = [], [], ""
-    for line in read(path).replace("\\\n", " ").splitlines():
-        if line.strip().startswith("#"):
-            block.append(line.strip()[1:].strip())
-            continue
-        comment, block = (" ".join(text for text in block if text), []) if block else (comment, block)
-        if line.strip():
-            commands.append((" ".join(line.split()), comment))
+    commands, comment = [], ""
+    lines = read(path).replace("\\\n", " ").splitlines()
+    for is_comment, group in itertools.groupby(lines, lambda line: line.strip().startswith("#")):
+        if is_comment:
+            comment = " ".join(text for text in (line.strip()[1:].strip() for line in group) if text)
+        else:
+            commands += [(" ".join(line.split()), comment) for line in group if line.strip()]
     return commands
 
 
@@ -51,7 +51,7 @@ def check_unit(args, summary, errors):
     summary.update({name: metrics[key] for name, key in METRICS.items()})
 
     # worst slack and failing endpoints per corner and check
-    for corner, check in [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]:
+    for corner, check in itertools.product(("WC", "BC"), ("setup", "hold")):
         name = os.path.join(reports, f"erf_{check}_{corner}")
         worst = re.findall(r"^\S+.*?\s(-?\d+\.\d+)\s+\((?:MET|VIOLATED)\)\s*$", read(name + ".rpt"), re.M)
         failing = read(name + "_failing.rpt")
@@ -67,10 +67,7 @@ def check_unit(args, summary, errors):
     summary["nets"], summary["open_nets"] = map(int, nets)
     if summary["nets"] == 0 or summary["open_nets"]:
         errors.append(f"{summary['open_nets']} of {summary['nets']} signal nets are not routed")
-    counts = re.findall(r"Number of violations = (\d+)", read(os.path.join(logs, "5_2_route.log")))
-    if not counts:
-        raise ValueError("the detailed route log gives no violation count")
-    summary["drc"] = int(counts[-1])
+    summary["drc"] = int(read(os.path.join(logs, "5_2_route.log"), r"(?s).*Number of violations = (\d+).*")[0])
     if summary["drc"] or read(os.path.join(reports, "5_route_drc.rpt")).strip():
         errors.append(f"{summary['drc']} router DRC violations")
 

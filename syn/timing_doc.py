@@ -60,11 +60,9 @@ def main():
             f"latest path runs from ``{start}`` to ``{end}``.",
             f"With ideal clocks and wires by fan-out, before any repair, the worst slack is {ideal[0]:,} ps and the "
             f"total negative slack {ideal[1]:,} ps.", "", "Timing exceptions", "-----------------", ""]
-    if exceptions:
-        part += [f"These are all the exceptions in ``{args.sdc}``, each with the reason written beside it.", "",
-                 *table(["exception", "reason"], exceptions)]
-    else:
-        part += [f"``{args.sdc}`` holds no timing exception."]
+    part += ([f"These are all the exceptions in ``{args.sdc}``, each with the reason written beside it.", "",
+              *table(["exception", "reason"], exceptions)] if exceptions else
+             [f"``{args.sdc}`` holds no timing exception."])
 
     wrapped = []
     for line in part + ["", END]:
