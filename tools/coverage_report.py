@@ -38,9 +38,9 @@ def main():
 
     def excluded(source, line):
         """The reason of the exclusion that holds the line, if any, which then counts as used."""
-        number = next((n for n, (file, first, last, _) in rules.items() if file == source and first <= line <= last), 0)
-        used.add(number)
-        return rules[number][3] if number else None
+        hits = [number for number, (file, first, last, _) in rules.items() if file == source and first <= line <= last]
+        used.update(hits[:1])
+        return rules[hits[0]][3] if hits else None
 
     # lines, the highest count of each over instances
     lines, source = Counter(), ""
@@ -96,8 +96,8 @@ def main():
     failures += [f"cover point never hit: {file}:{line} in {where}" for (file, line, _, where), reason in missed
                  if reason is None]
     print(f"cover points: {sum(c > 0 for c in covers.values())} of {len(covers)} hit, {len(left_out)} excluded")
-    failures += [f"exclusion on line {n} of {args.exclusions} matches no coverage point"
-                 for n in rules if n not in used]
+    failures += [f"exclusion on line {number} of {args.exclusions} matches no coverage point"
+                 for number in rules if number not in used]
     print("\n".join(left_out + ["FAIL " + failure for failure in failures]
                     + ["coverage: " + (f"{len(failures)} failures" if failures else "passed")]))
     return 1 if failures else 0

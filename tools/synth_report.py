@@ -70,10 +70,10 @@ def check(folder, top, status):
     sections = report(folder, "cells.txt", CELLS)
     stray, modules = sections.pop(""), {}
     for name, lines in sections.items():
-        by_kind = {kind: [groups for k, groups in lines if k == kind] for kind in CELLS}
+        by_kind = {kind: [groups for line_kind, groups in lines if line_kind == kind] for kind in CELLS}
         if len(by_kind["total"]) != 1:
             raise ValueError(f"cells.txt gives no cell count for {name}")
-        rams = {cell: int(n) for n, cell in by_kind["cell"] if cell.startswith(("fakeram", "fakeregfile"))}
+        rams = {cell: int(count) for count, cell in by_kind["cell"] if cell.startswith(("fakeram", "fakeregfile"))}
         modules[name] = {"cells": int(by_kind["total"][0][0]), "area": float(by_kind["total"][0][1]), "macros": rams,
                          "submodules": {sub: int(count) for count, sub in by_kind["submodule"]}}
     if len(modules) == 1:
