@@ -22,23 +22,26 @@ Targets and sign-off
      - best figure
      - state
    * - Timing at 450 MHz with ideal wires (``make synth``)
-     - worst endpoint -83 ps in the final run (best -8 ps), layout estimate met by 37 ps
-     - Missed. In the final run three endpoints of the flow sequencer fail, all in the event selection or just behind
-       it: the registered generation check of a queue head, reached from the job FIFO's read pointer through the source
-       arbiter and the queue's next head (-83 ps), the next generation of engine stage 4 (-48 ps) and a queue's behind
-       pointer (-36 ps). The selection had three attempts, which took its old worst path from -155 ps to a positive
-       slack and moved the worst endpoint to these. The read issuer and the allocator paths of earlier runs now meet.
-       ``doc/timing.rst`` gives the runs and the next steps. Figures move by up to about 150 ps between runs of nearly
-       identical RTL.
+     - worst endpoint -231 ps in the run after the release (best -8 ps), layout estimate met by 14 ps
+       (``make synth-full``)
+     - Missed. In the run of the RTL after the release the three worst endpoints of the flow sequencer are bits of the
+       next generation of engine stage 4, reached from stage 3's event type through the decision stage (-231 ps, 22
+       cells). The same path had -48 ps in the release run. The total negative slack went from -290 ps to -1,225 ps,
+       and the reports do not name the other failing endpoints. Before, the event selection had three attempts, which
+       took its old worst path from -155 ps to a positive slack. Every other unit meets. The timing document, section
+       Paths that still miss, gives the path and a next step. Figures move by up to about 150 ps between runs of
+       nearly identical RTL.
    * - Fast-corner hold margin
-     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``, 7.36 ps in ``erf_ldpc_dec`` (``make pnr``)
+     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 6.77 ps in ``erf_flow_seq``
+       (``make pnr-erf_flow_seq``)
      - Met, but thin.
    * - Sign-off after the release
-     - not rerun
-     - The sequencer's phase check of a budget cut, the output buffer's refusal of a second slot and the refill of
-       rebuild landing buffers changed the flow sequencer and the output buffer after the release figures were taken.
-       ``make synth``, ``make pnr`` and ``make targets`` were not run on them. A synthesis of the flow sequencer alone
-       at 32 contexts still met the clock, with the engine's worst endpoint at 43 ps against 122 ps before the refill.
+     - two changed units laid out again and signed off
+     - The flow sequencer and the output buffer, the only units whose RTL changed after the release, were laid out
+       again (``make pnr-erf_flow_seq``, ``make pnr-erf_obuf``) and signed off. The top's netlist passed both
+       gate-level tests, and ``make targets`` gave the release figures again. The other eleven units were not laid out
+       again, so ``make pnr`` as a whole has not run on the current RTL. Their layout figures are those of the release
+       run.
    * - Top-level layout and IR drop
      - not measured
      - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,

@@ -2,7 +2,7 @@ Layout
 ======
 
 Suhl-ERF is laid out unit by unit. At ``CIRC`` 64, the size the specification gives for place and route, ``erf_top``
-synthesizes to 356,788 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
+synthesizes to 358,760 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
 out whole. ``make pnr`` therefore takes each of the 13 unit modules that ``erf_top`` instantiates, synthesizes it on its
 own with the parameters that ``erf_top`` gives it, and lays it out with the stock OpenROAD-flow-scripts for ASAP7. The
 routed netlist of every unit is then proved equal to the unit's RTL. Finally the synthesized netlist of the whole
@@ -220,12 +220,15 @@ reference model.
 Results
 -------
 
-Measured by one run of ``make pnr`` on the release RTL. Cells are the placed standard cells with the tap cells and the
+Eleven rows come from one run of ``make pnr`` on the release RTL. The flow sequencer and the output buffer changed after
+the release, so their rows come from later runs of ``make pnr-erf_flow_seq`` and ``make pnr-erf_obuf`` on the current
+RTL. No other unit's RTL has changed since the release. Cells are the placed standard cells with the tap cells and the
 buffers of the repairs, without fill. Slacks are in ps, after extraction of the routed design. Layout and proof times
-are wall-clock seconds on four threads of a shared machine. Every unit routes with no DRC violation and no open net,
-meets setup and hold at both corners, has no slew or capacitance violation and no timing exception left, and its
-routed netlist is proved equal to its RTL. Together the units hold 497,358 cells, 123 RAM macros and 101,781 um\ :sup:`2`
-of cell and macro area.
+are wall-clock seconds on a shared machine, on four threads for the release run and on three for the two later runs,
+which also shared the machine with more jobs, so their times are not comparable with the others. Every unit routes with
+no DRC violation and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no
+timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 502,018 cells, 123 RAM
+macros and 102,339 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -291,17 +294,17 @@ of cell and macro area.
      - 40
      - equal (2)
    * - ``erf_obuf``
-     - 4,300
+     - 4,350
      - 4
-     - 1,960
-     - 592
-     - 32.7
-     - 720
-     - 14.27
+     - 1,962
+     - 557
+     - 33.2
+     - 698
+     - 15.99
      - 0
      - 0
-     - 43
-     - equal (1)
+     - 135
+     - equal (6)
    * - ``erf_stats``
      - 8,663
      - 0
@@ -387,21 +390,22 @@ of cell and macro area.
      - 167
      - equal (22)
    * - ``erf_flow_seq``
-     - 153,833
+     - 158,443
      - 22
-     - 23,578
-     - 156
-     - 29.4
-     - 513
-     - 7.66
+     - 24,134
+     - 146
+     - 38.4
+     - 507
+     - 6.77
      - 0
      - 0
-     - 175
-     - equal (36)
+     - 619
+     - equal (125)
 
 The tightest figures are the hold slacks at the fast corner (2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``,
-7.36 ps in ``erf_ldpc_dec`` and 7.66 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
-corner (156 ps).
+6.77 ps in ``erf_flow_seq`` and 7.36 ps in ``erf_ldpc_dec``) and the setup slack of the flow sequencer at the slow
+corner (146 ps). Against the release run, the flow sequencer grew by 4,610 cells and lost 10 ps of setup slack at the
+slow corner and 0.89 ps of hold slack at the fast one, with the settings of that run unchanged.
 
 The decoder and the flow sequencer closed only with the settings of their own described under Macro pin edges. In
 attempt 3 of both units nearly all of the violations lay on M4 within 0.5 um of a macro pin edge. In the decoder they
@@ -480,6 +484,6 @@ In attempt 3 of the decoder the power grid also left two short rail pieces in on
 straps, so a cell placed on them would have had no supply. With the rows out of the channels no such rail is left in
 either unit.
 
-At gate level the netlist of ``erf_top`` (356,788 cells at CIRC 64) passed both tests in the same run. The reset test
-checked 2,010 samples of the control outputs with no unknown value and read both registers as expected. The top-level
-test ran four jobs to completion with 2,251 checks and no error.
+At gate level the netlist of ``erf_top`` (358,760 cells at CIRC 64), synthesized from the current RTL by
+``pnr-synth-top``, passed both tests. The reset test checked 2,010 samples of the control outputs with no unknown value
+and read both registers as expected. The top-level test ran four jobs to completion with 2,251 checks and no error.

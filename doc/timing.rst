@@ -14,6 +14,8 @@ to find paths that would be hard to close in layout.
 
 After a run of ``make synth``, ``make timing-doc`` rewrites the results and the list of timing exceptions below from
 that run's reports and from the SDC, so every figure in them comes from one run. The paths we fixed are kept by hand.
+The results below come from ``make synth-full``, the part of ``make synth`` that synthesizes ``erf_top``, run on the
+RTL after the release, with its changes to the flow sequencer and the output buffer.
 
 .. begin generated part
 .. Written by syn/timing_doc.py (make timing-doc) from one synthesis run and syn/erf.sdc. Edit the script, not
@@ -40,113 +42,113 @@ of ``erf_top``, and the slack is that of its worst endpoint with ideal clocks an
      - 2,761
      - 406
      - 0
-     - 213
-     - ``u_axi/awaddr_reg[0]$_SDFFE_PP0P_/D``
+     - 185
+     - ``u_axi/awaddr_reg[39]$_SDFFE_PP0P_/D``
    * - ``u_cal``
      - ``erf_thr_cal``
-     - 19,684
-     - 3,343
+     - 19,395
+     - 3,327
      - 6
-     - 207
+     - 189
      - ``u_cal/u_llr.count_zeros_reg[16]$_DFF_P_/D``
    * - ``u_cpl``
      - ``erf_cpl``
-     - 2,057
+     - 2,053
      - 675
      - 6
-     - 153
-     - ``u_cpl/latency_reg[30]$_SDFFE_PP0P_/D``
+     - 149
+     - ``u_cpl/latency_reg[31]$_SDFFE_PP0P_/D``
    * - ``u_dec``
      - ``erf_ldpc_dec``
-     - 229,936
-     - 78,018
+     - 230,140
+     - 78,025
      - 237
-     - 161
-     - ``u_dec/u_q_ram.g_macros.read_row_reg$_DFFE_PP_/D``
+     - 152
+     - ``u_dec/u_code_table.u_pass2_ram.g_flops.rdata_reg[5]$_DFFE_PP_/D``
    * - ``u_flow``
      - ``erf_flow_seq``
-     - 116,480
-     - 20,436
+     - 118,378
+     - 20,629
      - 22
-     - -83
-     - ``u_flow/u_select.g_ahead[7].fresh_reg$_SDFF_PP0_/D``
+     - -231
+     - ``u_flow/u_engine.u_act.p4_gen_next[7]$_DFF_P_/D``
    * - ``u_intake``
      - ``erf_intake``
-     - 3,018
-     - 419
+     - 3,010
+     - 418
      - 0
-     - 715
-     - ``u_intake/fa_buf[0]$_DFFE_PP_/D``
+     - 803
+     - ``u_intake/fa_word[0]$_DFFE_PP_/D``
    * - ``u_issue``
      - ``erf_read_issue``
-     - 32,352
+     - 32,452
      - 4,653
      - 0
-     - 34
-     - ``u_issue/chan_count_reg[14][6]$_SDFF_PP0_/D``
+     - 61
+     - ``u_issue/u_arb.mask_reg[25]$_SDFFE_PP1P_/D``
    * - ``u_llr``
      - ``erf_llr_map``
-     - 72,919
-     - 15,128
+     - 72,838
+     - 15,123
      - 2
-     - 374
-     - ``u_llr/tally_ones_reg[14][0]$_DFFE_PP_/D``
+     - 354
+     - ``u_llr/t2_ones_reg[274]$_DFFE_PP_/D``
    * - ``u_obuf``
      - ``erf_obuf``
-     - 6,151
-     - 3,689
+     - 6,138
+     - 3,688
      - 8
-     - 1,119
-     - ``u_obuf/u_crc.stage1_partial_reg[227]$_SDFFE_PP0P_/D``
+     - 980
+     - ``u_obuf/col_index_reg[2]$_SDFFE_PP0P_/D``
    * - ``u_raid``
      - ``erf_raid``
-     - 57,490
-     - 13,711
+     - 57,237
+     - 13,733
      - 16
-     - 363
-     - ``u_raid/rank_reg[26][0]$_SDFFE_PP0P_/D``
+     - 302
+     - ``u_raid/u_map.g_member[3].u_entries.g_flops.rdata_reg[8]$_DFFE_PP_/D``
    * - ``u_regs``
      - ``erf_regs``
-     - 1,413
+     - 1,417
      - 196
      - 0
-     - 512
-     - ``u_regs/cap_reg[14][0]$_SDFFE_PP0P_/D``
+     - 447
+     - ``u_regs/abort_tag_reg[7]$_SDFFE_PP0P_/D``
    * - ``u_soft``
      - ``erf_soft_asm``
-     - 20,824
-     - 36,031
+     - 20,808
+     - 36,036
      - 12
-     - 681
-     - ``u_soft/written_reg[2][10]$_SDFF_PP0_/D``
+     - 655
+     - ``u_soft/written_reg[3][17]$_SDFF_PP0_/D``
    * - ``u_stats``
      - ``erf_stats``
-     - 7,176
-     - 1,014
+     - 7,228
+     - 1,011
      - 0
-     - 146
-     - ``u_stats/iter_step_reg[30]$_SDFF_PP0_/D``
+     - 145
+     - ``u_stats/stall_step_reg[30]$_SDFF_PP0_/D``
    * - (top)
      - ``erf_top``
-     - 104
+     - 99
      - 8
      - 0
      - -
      -
    * - total
      -
-     - 572,365
-     - 177,728
+     - 573,954
+     - 177,928
      - 309
-     - -83
-     - ``u_flow/u_select.g_ahead[7].fresh_reg$_SDFF_PP0_/D``
+     - -231
+     - ``u_flow/u_engine.u_act.p4_gen_next[7]$_DFF_P_/D``
 
 The RAM macros are 24 fakeram7_128x64, 14 fakeram7_256x256, 12 fakeram_32x46, 9 fakeram_64x20, 141 fakeregfile_128x64,
-109 fakeregfile_32x46. The design holds 128,741 registers. The layout estimate meets the 2,222 ps clock by 37 ps, and
+109 fakeregfile_32x46. The design holds 128,742 registers. The layout estimate meets the 2,222 ps clock by 14 ps, and
 its latest path runs from ``u_llr/g_defect[1].u_ram.g_macros.read_reg$_DFF_P_/QN`` to
-``u_llr/t2_ones_reg[622]$_DFFE_PP_/D``.
-With ideal clocks and wires by fan-out, before any repair, the worst slack is -83 ps and the total negative slack -290
-ps.
+``u_llr/t2_ones_reg[645]$_DFFE_PP_/D``.
+With ideal clocks and wires by fan-out, before any repair, the worst slack is -231 ps and the total negative slack
+-1,225 ps.
 
 Timing exceptions
 -----------------
@@ -339,10 +341,12 @@ and the decoder's address path fails again.
 Paths that still miss
 ---------------------
 
-These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 37 ps. The slack is
+These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 14 ps. The slack is
 that of the run in the results above. The best slack is the best seen over the runs made while fixing these paths.
 Figures of one path move by up to about 150 ps between runs whose RTL differs only in other units, so a single run
-decides little.
+decides little. A full run reports only the three worst endpoints of each unit, and in the run above all three of
+``u_flow`` are bits of the next generation of stage 4. The total negative slack of -1,225 ps shows that other
+endpoints fail as well, but the reports do not name them, so the slack of the two older rows in this run is not known.
 
 .. list-table::
    :header-rows: 1
@@ -351,36 +355,53 @@ decides little.
      - slack (ps)
      - best slack (ps)
      - file
+   * - event type of stage 3 through the decision stage into the next generation of stage 4 (``u_flow``,
+       ``p4_gen_next[7]``, ``[6]`` and ``[5]``)
+     - -231, -223, -172
+     - -48 (release run)
+     - ``rtl/flow/erf_flow_decide.v``, ``rtl/flow/erf_flow_engine_act.v``
    * - read pointer of the flow intake's job FIFO through the source arbiter and a queue's next head into that
        queue's registered generation check (``u_flow``)
-     - -83
+     - not among the three worst of ``u_flow``
      - -8
      - ``rtl/flow/erf_flow_select.v``
-   * - decision stage into the next generation of stage 4 (``u_flow``)
-     - -48
-     - not among the three worst of ``u_flow`` before
-     - ``rtl/flow/erf_flow_engine_act.v``
-   * - the same start as the first row into a queue's behind pointer (``u_flow``)
-     - -36
-     - not among the three worst of ``u_flow`` before
+   * - the same start as the row above into a queue's behind pointer (``u_flow``)
+     - not among the three worst of ``u_flow``
+     - -36 (release run)
      - ``rtl/flow/erf_flow_queue.v``
+
+The generation path has 22 cells from ``p3_type`` in ``erf_flow_engine_fetch`` to ``p4_gen_next`` in
+``erf_flow_engine_act``. Five of its nets drive 129, 125, 56, 60 and 71 loads and take about 1.3 ns of the path's
+2.39 ns, and the first two of them follow the event type directly. The path ends in the choice of ``act_gen_inc`` and
+the generation's increment. Since the release two changes lie on it. Stage 2 now writes ``ERF_EV_NONE`` into ``p3_type``
+for a dropped budget cut, and the decision stage sends member reads and decodes to the rebuild piece in the walk phase
+as well as in a round, where the rebuild piece itself was reworked for the landing-buffer refill. The run does not tell
+which of them costs the 183 ps. Registering the decode of the event type in stage 2 beside ``p3_type``, so that the
+decision stage starts from one-hot flops, would be the next step. It has not been tried.
+
+The high-fanout nets count unbuffered in this timing. At ``CIRC`` 64 the synthesis of the sequencer alone
+(``make pnr-erf_flow_seq``, inputs at 30 percent of the clock) had 1.8 ps to spare at its worst endpoint, a bit of
+the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. The synthesis of the whole
+``erf_top`` at ``CIRC`` 64 (``make pnr-synth-top``) met the layout estimate by 1 ps and had a worst slack of -128 ps
+at the registered generation check of a queue head, the endpoint of the second row.
 
 The event selection path used to run from a queue head through the generation and lock checks and the source arbiter
 into the pop of another queue. The queues write every accepted event to their ring at once and keep only the checked
 fields in the head register, so the pop reaches only the head register, the read pointers and the occupancy registers.
-The generation check of each queue head is made a cycle ahead and registered, as the section "Events and the engine"
-of the flow sequencer document describes, so no event waits longer. In a full run (``make synth``) of the RTL before
-that change the path from one queue head to another had 31 cells and -51 ps, which a second run repeated. After it the
-worst such path had 21 cells and 232 ps (a path report on the same netlist, restricted to the queue heads), and the
-worst endpoint of the design was the lock set at selection, at -8 ps with 27 cells. In the final run above the worst
-endpoint is the registered generation check itself, with 29 cells from the job FIFO's read pointer: the job's lock
-check and the source arbiter decide the pop, the pop picks the queue's next head, and the next head's generation is
-compared. Taking the next head from the ring's following entry without waiting for the pop, and registering the lock
-check of the job and grant heads in the same way, would be the next steps. These were not tried.
+The generation check of each queue head is made a cycle ahead and registered, as the section "Events and the engine" of
+the flow sequencer document describes, so no event waits longer. In a full run (``make synth``) of the RTL before that
+change the path from one queue head to another had 31 cells and -51 ps, which a second run repeated. After it the worst
+such path had 21 cells and 232 ps (a path report on the same netlist, restricted to the queue heads), and the worst
+endpoint of the design was the lock set at selection, at -8 ps with 27 cells. In the release run the worst endpoint was
+the registered generation check itself, at -83 ps with 29 cells from the job FIFO's read pointer: the job's lock check
+and the source arbiter decide the pop, the pop picks the queue's next head, and the next head's generation is compared.
+Taking the next head from the ring's following entry without waiting for the pop, and registering the lock check of the
+job and grant heads in the same way, would be the next steps. These were not tried.
 
 The issuer path through ``rg_valid`` to the arbiter mask showed -47 ps in the run after the stop was fixed and met by
-34 ps in the final run, where the worst endpoint of ``u_issue`` is a channel count. The allocator path is among the
-paths we fixed above.
+34 ps in the release run, where the worst endpoint of ``u_issue`` was a channel count. In the run above it is again the
+worst endpoint of ``u_issue``, reached from ``p4_valid`` of the flow's engine stage 4, and meets by 61 ps. The allocator
+path is among the paths we fixed above.
 
 Hard decoder
 ------------

@@ -66,7 +66,7 @@ and `sw/erf_regs.h` gives the same fields to firmware.
   through DPI-C to walk every register and table window against the interface document.
 
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
-356,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
+359,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
 from the one `syn/config.mk` and `syn/erf.sdc`, signed off at the slow and the fast corner, and its routed netlist is
 proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
 [doc/known_issues.rst](doc/known_issues.rst) lists the targets that are missed with everything else that is open.
@@ -182,20 +182,22 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
 | latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
-| full-size synthesis, ASAP7 slow corner | 572,365 cells, 177,728 um2, 309 RAM macros | | `make synth` |
-| clock, layout estimate of synthesis | 450 MHz met by 37 ps | 450 MHz | `make synth` |
-| clock, ideal wires before repair | worst endpoint -83 ps (flow sequencer's event selection), every other unit met | no negative slack (missed) | `make synth` |
-| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 497,358 cells, 123 RAM macros, 101,781 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` |
-| worst slack over the units, slow corner (WC) | setup 156 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr` |
-| worst slack over the units, fast corner (BC) | setup 513 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr` |
-| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` |
-| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
+| full-size synthesis, ASAP7 slow corner | 573,954 cells, 177,928 um2, 309 RAM macros | | `make synth-full` |
+| clock, layout estimate of synthesis | 450 MHz met by 14 ps | 450 MHz | `make synth-full` |
+| clock, ideal wires before repair | worst endpoint -231 ps (flow sequencer's decision stage into the next generation of stage 4), every other unit met | no negative slack (missed) | `make synth-full` |
+| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 502,018 cells, 123 RAM macros, 102,339 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
+| worst slack over the units, slow corner (WC) | setup 146 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| worst slack over the units, fast corner (BC) | setup 507 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
+| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
 other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis, layout and target
-figures come from runs of the release RTL. Three changes since then, the sequencer's phase check of a budget cut, the
-output buffer's refusal of a second slot and the refill of rebuild landing buffers, touch the flow sequencer and the
-output buffer. Neither has been synthesized at full size or laid out again, the flow sequencer's own synthesis still
-meets the clock, and `make targets` was not rerun. The rebuild times come from the tests named beside them.
+figures come from runs of the RTL after release 1.0, whose changes (the sequencer's phase check of a budget cut, the
+output buffer's refusal of a second slot and the refill of rebuild landing buffers) touch only the flow sequencer and
+the output buffer. These two units were laid out again and signed off, and the eleven other units keep the layout
+figures of the release run, because their RTL is unchanged. The target figures and the rebuild times came out the same
+as in the release runs. The rebuild times come from the tests named beside them. The two decoder rows were not run
+again.
 The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
