@@ -27,7 +27,9 @@ Targets and sign-off
      - Missed. In the run of the RTL after the release the three worst endpoints of the flow sequencer are bits of the
        next generation of engine stage 4, reached from stage 3's event type through the decision stage (-231 ps, 22
        cells). The same path had -48 ps in the release run. The total negative slack went from -290 ps to -1,225 ps,
-       and the reports do not name the other failing endpoints. Before, the event selection had three attempts, which
+       and the reports do not name the other failing endpoints. The sequencer synthesized alone at full size
+       (``make synth-unit``), with its own units kept apart, met on this path by 61 ps and failed only at a queue
+       head's registered generation check, by 31 ps. Before, the event selection had three attempts, which
        took its old worst path from -155 ps to a positive slack. Every other unit meets. The timing document, section
        Paths that still miss, gives the path and a next step. Figures move by up to about 150 ps between runs of
        nearly identical RTL.

@@ -379,6 +379,13 @@ as well as in a round, where the rebuild piece itself was reworked for the landi
 which of them costs the 183 ps. Registering the decode of the event type in stage 2 beside ``p3_type``, so that the
 decision stage starts from one-hot flops, would be the next step. It has not been tried.
 
+The sequencer synthesized alone at full size (``make synth-unit UNIT=erf_flow_seq PARAMS="CIRC=256 CONTEXTS=32
+SOFT_BITS=3 STRIPE_MAX=31"``) keeps its own units apart, where the full run flattens them inside ``u_flow``. In that run
+the same endpoint met by 61 ps, on a path from the stage-3 record rather than the event type, and the only failing
+endpoint was the registered generation check of a queue head (the second row) at -31 ps, with a layout estimate met by
+3 ps. The generation path therefore failed only in the run where synthesis optimized the engine together with the rest
+of the sequencer.
+
 The high-fanout nets count unbuffered in this timing. At ``CIRC`` 64 the synthesis of the sequencer alone
 (``make pnr-erf_flow_seq``, inputs at 30 percent of the clock) had 1.8 ps to spare at its worst endpoint, a bit of
 the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. The synthesis of the whole
