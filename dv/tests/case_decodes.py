@@ -4,7 +4,6 @@
 import argparse
 import os
 import sys
-import tempfile
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
@@ -21,6 +20,8 @@ def main():
     args = parser.parse_args()
 
     case = cases.load(args.case)
+    if "random" in case:
+        case = cases.draw(case, os.path.basename(args.out))
     z = int(case.get("circ", 64))
     shipped = code.build(z)
     stalls = {depth: code.scoreboard_stalls(shipped, depth=depth, iterations=30) for depth in DEPTHS}
@@ -57,8 +58,7 @@ def main():
     decoder.decode = counted_decode
     flow.Engine.run_job = counted_run_job
     flow.Engine._bad = counted_bad
-    with tempfile.TemporaryDirectory() as scratch:
-        completions = cases.run(case, scratch, os.path.basename(args.out))
+    _, _, _, _, completions = cases.simulate(cases.expand(case), os.path.basename(args.out))
     if len(rows) != len(completions):
         sys.exit(f"{len(rows)} decode rows for {len(completions)} completions")
 

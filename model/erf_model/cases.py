@@ -208,17 +208,20 @@ RANDOM_OFFSETS = {"3": {"0": [-2, -22, 0, 0], "1": [-8, -18, -28, 0], "2": [-12,
                   "4": {"0": [-6, -30, 0, 0], "1": [-12, -24, -36, 0], "2": [-18, -40, 0, 0]}}
 
 
-def random_case(seed, jobs=48, dead_members=False):
+def random_case(seed, jobs=48, dead_members=False, carried=False):
     """A case drawn from one seed: three stripes of five dies and two plain dies, worn blocks, stuck bitlines under
     defect slot 0, dead dies, packet faults, and jobs over every channel, plane and page type running every program.
-    Nothing carries state from one job to the next (no retry state, no read disturb), so a job lost in a reset or
-    stopped by an abort leaves the model's records of the others valid.
+    Unless carried is set, nothing carries state from one job to the next (no retry state, no read disturb), so a job
+    lost in a reset or stopped by an abort leaves the model's records of the others valid.
 
     The live dies of a stripe with a dead die run programs without a RAID step. Their rebuild would meet the dead
     member, which fails twice and ends the job while the other landing buffer's member read may or may not have been
     issued. Plain dies have no stripe, so a RAID step there only ends the job as a bad job, and they run the same
     programs. With dead_members the live dies of such a stripe run every program, and the rebuilds that meet the dead
     member have read counts that the model cannot give.
+
+    With carried, every die starts from retry-state entries of its own, which corrected jobs write back, and the two
+    plain dies have read disturb. These are drawn after everything else, so a case without them keeps its draws.
     """
     rng = np.random.default_rng(seed)
     channels = [int(c) for c in rng.permutation(16)]
@@ -270,7 +273,7 @@ def random_case(seed, jobs=48, dead_members=False):
             faults.append({"job": number, "read": 0, "kind": kind})
             if kind != "fail" and rng.random() < 0.4:
                 faults.append({"job": number, "read": 1, "kind": str(rng.choice(["short", "long"]))})
-    return {
+    case = {
         "description": f"Random case of seed {seed}",
         "circ": 64,
         "programs": RANDOM_PROGRAMS,
@@ -282,19 +285,136 @@ def random_case(seed, jobs=48, dead_members=False):
         "jobs": job_list,
         "faults": faults,
     }
+    if carried:
+        retry = []
+        for entry in dies:
+            for plane in range(2):
+                for page_type in range(3):
+                    used = len(nand.PAGE_LEVELS[page_type])
+                    offsets = [int(v) for v in rng.integers(-12, 4, used)] + [0] * (4 - used)
+                    retry.append([entry["channel"], entry["die"], plane, page_type, offsets])
+        case["retry_state"] = retry
+        for entry in dies[-2:]:
+            entry["disturb_reads"] = int(rng.integers(2, 5))
+            entry["disturb_step"] = int(rng.integers(20, 60))
+    return case
+
+
+# Opcodes whose steps read more than once, where a fault lands midway through the step
+MULTI_READ_OPCODES = (regs.OPCODES["soft"], regs.OPCODES["sweep"], regs.OPCODES["raid"])
+
+
+def midstep_faults(case, seed, name, share=0.4):
+    """The case with a short, long or fail-status response added midway through a soft read, a sweep or a stripe
+    member pair, in about share of the jobs that have no fault yet.
+
+    The reads a step issues after an abnormal response depend on timing, so the model lists them as optional and its
+    read count is the least the engine can issue. Such a fault is placed only before the job's first optional read,
+    so the read it hits is the same in the engine and the model, and one fault per job is the most. A job whose reads
+    could then pass its budget would have a timing-dependent outcome, so its fault is taken out again. Dies with read
+    disturb get no such fault, because their later reads depend on how many reads came before.
+    """
+    rng = np.random.default_rng(seed + 1000)
+    case = dict(case, loose_stops=True, faults=list(case["faults"]), jobs=list(case["jobs"]))
+    disturbed = {(d["channel"], d["die"]) for d in case["dies"] if d.get("disturb_reads")}
+    _, _, _, _, results = simulate(expand(case), name)
+    faulted = {fault["job"] for fault in case["faults"]}
+    added = []
+    for number, job in enumerate(case["jobs"]):
+        if number in faulted or (job["channel"], job["die"]) in disturbed or rng.random() >= share:
+            continue
+        result = results[number]
+        first_optional = min(result.optional, default=len(result.reads))
+        candidates = [k for k in range(first_optional) if result.opcodes[k] in MULTI_READ_OPCODES]
+        midway = [k for k in candidates if k > 0 and result.opcodes[k - 1] == result.opcodes[k]]
+        pool = midway or candidates
+        if not pool:
+            continue
+        read = int(pool[int(rng.integers(len(pool)))])
+        added.append({"job": number, "read": read, "kind": str(rng.choice(["short", "long", "fail"]))})
+    case["faults"] += added
+
+    # Reads past the budget would make the outcome depend on timing.
+    for _ in range(4):
+        _, _, _, _, results = simulate(expand(case), name)
+        over = {number for number, result in enumerate(results)
+                if result.optional and len(result.reads) > case["jobs"][number]["budget"]}
+        for number, result in enumerate(results):
+            job = case["jobs"][number]
+            if result.optional and (job["channel"], job["die"]) in disturbed:
+                raise ValueError(f"{name}: job {number} on a die with read disturb may stop a step early")
+        if not over:
+            return case
+        moved = [fault for fault in case["faults"] if fault["job"] in over and fault in added]
+        case["faults"] = [fault for fault in case["faults"] if fault not in moved]
+        for number in over - {fault["job"] for fault in moved}:
+            case["jobs"][number] = dict(case["jobs"][number], budget=63)
+    raise ValueError(f"{name}: jobs {sorted(over)} can still read past their budget")
+
+
+def draw(description, name="case"):
+    """The case that a random description stands for."""
+    seed = int(description["random"])
+    case = random_case(seed, dead_members=bool(description.get("dead_members")),
+                       carried=bool(description.get("carried")))
+    if description.get("loose_stops"):
+        case["loose_stops"] = True
+    if description.get("midstep"):
+        case = midstep_faults(case, seed, name)
+    return case
 
 
 def run(case, out_dir, name="case"):
     """Generate the files of one case into out_dir; returns the job results in completion order."""
     drawn = "random" in case
     if drawn:
-        case = random_case(int(case["random"]), dead_members=bool(case.get("dead_members")))
-    z = int(case.get("circ", 64))
+        case = draw(case, name)
     case = expand(case)
     os.makedirs(os.path.join(out_dir, "images"), exist_ok=True)
+    z, dies, stimulus, faults, results = simulate(case, name)
+
+    _write_lines(os.path.join(out_dir, "stimulus.txt"), stimulus)
+    _write_dies(case, dies, out_dir)
+    _write_lines(os.path.join(out_dir, "faults.txt"), [f"{number} {kind}" for number, kind in sorted(faults.items())])
+    code_module.build(z).write_hex(os.path.join(out_dir, "code"))
+
+    if case.get("measure"):
+        _write_measured(case, dies, results, out_dir, z)
+        return results
+
+    completions, masks, reads, pages = [], [], [], []
+    for index, result in enumerate(results):
+        completions += [f"{beat:016x}" for beat in result.completion.beats()]
+        masks += [f"{mask:016x}" for mask in result.completion.compare_masks()]
+        reads += [f"{index} {address:016x} {offsets:016x}" + (" optional" if number in result.optional else "")
+                  for number, (address, offsets) in enumerate(result.reads)]
+        if result.dram is not None:
+            address, page = result.dram
+            pages.append(f"page {index} {address:012x}")
+            pages += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
+    _write_lines(os.path.join(out_dir, "expected_cpl.hex"), completions)
+    _write_lines(os.path.join(out_dir, "expected_mask.hex"), masks)
+    _write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
+    _write_lines(os.path.join(out_dir, "expected_dram.txt"), pages)
+    _write_lines(os.path.join(out_dir, "manifest.txt"), [
+        f"circ {z}", f"completions {len(results)}", f"reads {sum(len(r.reads) for r in results)}",
+        f"pages {sum(r.dram is not None for r in results)}", f"faults {len(faults)}"])
+    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
+        json.dump([r.completion.summary() for r in results], handle, indent=1)
+        handle.write("\n")
+
+    if not drawn:
+        _check_expectations(name, results, case.get("expect", []))
+    return results
+
+
+def simulate(case, name="case"):
+    """Run an expanded case through the flow model: the stimulus, the faults by case read and the job results."""
+    z = int(case.get("circ", 64))
     registers = registers_for(case, z)
     dies = flow.DieArray(z, case.get("dies", []))
     engine = flow.Engine(z, registers, dies)
+    engine.loose_stops = bool(case.get("loose_stops"))
     measure = bool(case.get("measure"))
     if measure and (case.get("faults") or any("apb" in item or "raw" in item for item in case.get("jobs", []))):
         raise ValueError(f"{name}: a measured case holds plain jobs only")
@@ -337,39 +457,7 @@ def run(case, out_dir, name="case"):
         job_number += 1
     if pending:
         raise ValueError(f"{name}: the job stream ends inside a job")
-
-    _write_lines(os.path.join(out_dir, "stimulus.txt"), stimulus)
-    _write_dies(case, dies, out_dir)
-    _write_lines(os.path.join(out_dir, "faults.txt"), [f"{number} {kind}" for number, kind in sorted(faults.items())])
-    code_module.build(z).write_hex(os.path.join(out_dir, "code"))
-
-    if measure:
-        _write_measured(case, dies, results, out_dir, z)
-        return results
-
-    completions, masks, reads, pages = [], [], [], []
-    for index, result in enumerate(results):
-        completions += [f"{beat:016x}" for beat in result.completion.beats()]
-        masks += [f"{mask:016x}" for mask in result.completion.compare_masks()]
-        reads += [f"{index} {address:016x} {offsets:016x}" for address, offsets in result.reads]
-        if result.dram is not None:
-            address, page = result.dram
-            pages.append(f"page {index} {address:012x}")
-            pages += [f"{int.from_bytes(page[16 * k:16 * k + 16], 'little'):032x}" for k in range(len(page) // 16)]
-    _write_lines(os.path.join(out_dir, "expected_cpl.hex"), completions)
-    _write_lines(os.path.join(out_dir, "expected_mask.hex"), masks)
-    _write_lines(os.path.join(out_dir, "expected_reads.txt"), reads)
-    _write_lines(os.path.join(out_dir, "expected_dram.txt"), pages)
-    _write_lines(os.path.join(out_dir, "manifest.txt"), [
-        f"circ {z}", f"completions {len(results)}", f"reads {sum(len(r.reads) for r in results)}",
-        f"pages {sum(r.dram is not None for r in results)}", f"faults {len(faults)}"])
-    with open(os.path.join(out_dir, "summary.json"), "w") as handle:
-        json.dump([r.completion.summary() for r in results], handle, indent=1)
-        handle.write("\n")
-
-    if not drawn:
-        _check_expectations(name, results, case.get("expect", []))
-    return results
+    return z, dies, stimulus, faults, results
 
 
 def _write_measured(case, dies, jobs, out_dir, z):

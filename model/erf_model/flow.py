@@ -114,7 +114,7 @@ class Completion:
 
 
 LOOSE_FIELDS = {"weight": (0, 48, 16), "iterations": (0, 32, 5), "c01": (1, 32, 16), "c10": (1, 48, 16),
-                "decodes": (2, 40, 8)}
+                "decodes": (2, 40, 8), "reads": (0, 24, 6)}
 
 
 # read descriptors
@@ -201,6 +201,8 @@ class JobResult:
     completion: Completion
     reads: list = field(default_factory=list)
     dram: tuple = None
+    optional: set = field(default_factory=set)  # indices of reads the engine may or may not issue
+    opcodes: list = field(default_factory=list)  # opcode of the step that issues each read
 
 
 def log_bin(value):
@@ -219,6 +221,8 @@ class Engine:
         self.regs = registers
         self.dies = dies
         self.faults = dict(faults or {})
+        # With loose stops a step that ends early lists the reads after the abnormal one as optional
+        self.loose_stops = False
         self.read_number = 0
         self._code_key = None
         self._code = None
@@ -299,7 +303,7 @@ class Engine:
             steps=state.steps, weight=state.first_weight or 0, c01=state.c01, c10=state.c10,
             offsets=list(state.offsets), last_step=state.last_step, decodes=state.decodes,
             trace=list(reversed(state.trace)), loose=tuple(sorted(state.loose)))
-        return JobResult(completion, state.descriptors, state.dram)
+        return JobResult(completion, state.descriptors, state.dram, set(state.optional), list(state.opcodes))
 
     def _program(self, job, state):
         handlers = {regs.OPCODES["hard"]: self._hard, regs.OPCODES["soft"]: self._soft,
@@ -317,6 +321,7 @@ class Engine:
                 return "uncorrectable", "exhausted"
             if fields["op"] not in handlers:
                 raise NotImplementedError(f"opcode {fields['op']} is outside the flow model")
+            state.opcode = fields["op"]
             outcome = handlers[fields["op"]](job, state, step, fields)
             if isinstance(outcome, tuple):
                 return outcome
@@ -336,6 +341,9 @@ class Engine:
         or with CAP at least the step's reads and every read issued before the first response ends, and otherwise
         only while the responses of the channel return in issue order. CAP 0 holds the channel, which the model
         cannot show, so it issues the whole step then.
+
+        With loose stops the reads are issued one at a time, and those after an abnormal response are listed as
+        optional without being sensed, so the count is the least the engine can issue.
         """
         rerun = False
         while True:
@@ -346,6 +354,8 @@ class Engine:
             state.last_step = step
             reads = make_reads(rerun)
             window = self.regs.caps[job["channel"]] or len(reads)
+            if self.loose_stops:
+                window = 1
             responses = [self._read(job, state, read) for read in reads[:window]]
             abnormal = None
             for index, read in enumerate(reads):
@@ -357,6 +367,12 @@ class Engine:
                     responses.append(self._read(job, state, reads[index + window]))
             if abnormal is None:
                 return [bits for _, bits in responses]
+            if self.loose_stops and index + 1 < len(reads):
+                # The engine may have issued any of the later reads before the abnormal response ended.
+                for later in reads[index + 1:]:
+                    state.optional.add(len(state.descriptors))
+                    self._describe(job, state, later)
+                state.loose.add("reads")
             read, kind, bits = abnormal
             if kind in ("short", "long"):
                 if not rerun:
@@ -392,14 +408,18 @@ class Engine:
         return {"kind": 1, "level": level, "wordline": job["wordline"] if wordline is None else wordline,
                 "offsets": [offset, 0, 0, 0], "own": own, "classify": False}
 
+    def _describe(self, job, state, read):
+        channel, die = read.get("channel", job["channel"]), read.get("die", job["die"])
+        state.descriptors.append(descriptor(read["kind"], read["level"], channel, die, job["plane"], job["page_type"],
+                                            job["block"], read["wordline"], read["offsets"]))
+        state.opcodes.append(state.opcode)
+
     def _read(self, job, state, read):
         request = {"kind": read["kind"], "level": read["level"], "offsets": list(read["offsets"])}
         request.update({k: job[k] for k in ("channel", "die", "plane", "page_type", "block")})
         request.update({k: read[k] for k in ("channel", "die") if k in read})
         request["wordline"] = read["wordline"]
-        state.descriptors.append(descriptor(read["kind"], read["level"], request["channel"], request["die"],
-                                            job["plane"], job["page_type"], job["block"], read["wordline"],
-                                            read["offsets"]))
+        self._describe(job, state, read)
         state.reads += 1
         number = self.read_number
         self.read_number += 1
@@ -563,6 +583,14 @@ class Engine:
                     word = None
                 if word is None:
                     state.trace.append((step, RESULT["member_fail"]))
+                    if self.loose_stops:
+                        # Before the job ends, the partner may have failed as well and had its re-read issued, and a
+                        # landing buffer that a good member left may have taken a member of the next pair.
+                        later = ([pair[1]] if len(pair) > 1 and member == pair[0] else []) + survivors[start + 2:]
+                        for other in later[:max(0, job["budget"] - state.reads)]:
+                            state.optional.add(len(state.descriptors))
+                            self._describe(job, state, self._member_request(job, other))
+                        state.loose.add("reads")
                     if first_decode and start == 0 and len(set(weights)) > 1:
                         state.loose.add("weight")
                     if len(pair) > 1:
@@ -587,14 +615,16 @@ class Engine:
         # the rebuilt page was not read from the job's die, so its corrections say nothing about the offsets
         return fields["fail"]
 
-    def _member_read(self, job, state, member):
+    def _member_request(self, job, member):
         channel, die, _ = member
         offsets = [0, 0, 0, 0]
         if self.regs.valid(5):
             index = regs.retry_index(channel, die, job["plane"], job["page_type"])
             offsets = regs.unpack_offsets(int(self.regs.retry[index]))
-        kind, bits = self._read(job, state, {"kind": 0, "level": 0, "wordline": job["wordline"], "offsets": offsets,
-                                             "channel": channel, "die": die})
+        return {"kind": 0, "level": 0, "wordline": job["wordline"], "offsets": offsets, "channel": channel, "die": die}
+
+    def _member_read(self, job, state, member):
+        kind, bits = self._read(job, state, self._member_request(job, member))
         if kind != "good" or self._classify(bits) is not None:
             return None
         return bits
@@ -709,3 +739,6 @@ class _Context:
     neighbor: np.ndarray = None
     valleys: list = field(default_factory=list)
     loose: set = field(default_factory=set)
+    optional: set = field(default_factory=set)
+    opcodes: list = field(default_factory=list)
+    opcode: int = 0
