@@ -43,7 +43,9 @@ and where it stands. The tests run in ``make test``.
      - An early exit left reads, events, decodes and output slots of the abandoned step acting on the context's next job.
      - Every command, event and tag carries the context's generation. Every early exit increments it, stale work is dropped,
        and the commit point is the first cycle of the write address.
-     - ``top_dr4_abort_phases``, ``top_dr4_deadline_phases``, ``top_dr8_soft_faults`` (fail status midway through a soft read), ``top_abort_mid_packet``
+     - ``top_dr4_abort_phases``, ``top_dr4_deadline_phases``, ``top_dr8_soft_faults`` (fail status midway through a soft read), ``top_abort_mid_packet``,
+       ``top_random_carried_5`` and ``top_random_carried_6`` (faults midway through soft reads, sweeps and member pairs
+       among random aborts and deadlines, each outcome checked against the phase of the stop)
      - passes
    * - DR-5
      - high
@@ -94,7 +96,7 @@ and where it stands. The tests run in ``make test``.
      - Cancel, deadlines, abort and the valley fit searched tables, and the completion bound had no DRAM term.
      - Generations, deadlines and tags in flops compared in parallel, sweep counts in one word, and a bound in cycles with
        a stated DRAM latency.
-     - ``top_dr12_deadlines_at_once``
+     - ``top_dr12_deadlines_at_once``, the random tests (the bound under random completion and write readiness)
      - passes
    * - R2-1
      - high

@@ -614,17 +614,37 @@ Decodes. When a decode converges and its CRC is good, the page is written to DRA
 job completes as corrected. A decode that converges with a bad CRC, or reaches its limit, is a failed decode.
 
 Deadline and abort. A job times out when ``deadline`` cycles have passed since it was accepted. An abort names a job tag and
-hits every running job with that tag. Either one, before the commit point, ends the job at once as timeout or aborted: reads
-in flight become stale, a queued or running decode is dropped, and an unstarted DRAM write is dropped. The commit point is the
-first cycle ``m_axi_awvalid`` is asserted for the job's page. After it the job completes with its decode outcome (corrected
-or DRAM error). An abort of a tag with no running job, or of a job already past its commit point or completion, has no
-effect.
+hits every running job with that tag. Either one, in time before the commit point, ends the job at once as timeout or
+aborted: reads in flight become stale, a queued or running decode is dropped, and an unstarted DRAM write is dropped. The
+commit point is the first cycle ``m_axi_awvalid`` is asserted for the job's page. After it the job completes with its
+decode outcome (corrected, rebuilt or DRAM error). An abort of a tag with no running job, or of a job already past its
+commit point or completion, has no effect.
+
+The abort cycle is the cycle its APB write completes, and the deadline cycle is the acceptance cycle plus
+``deadline``. A job stopped at cycle ``t`` completes with an outcome that depends on the phase it was in at ``t``:
+
+.. list-table:: Outcome of a stopped job
+   :header-rows: 1
+
+   * - phase at ``t``
+     - outcome
+   * - reading, waiting for or running a decode, or waiting for the writer, with the commit point later than ``t + 4``
+       or never reached
+     - timeout or aborted, with reason none, and the page is not written
+   * - commit point at or before ``t + 4``
+     - the decode outcome, which is corrected, rebuilt or DRAM error
+   * - completion record already queued, with an outcome that writes no page
+     - that record
+
+The margin of four cycles lets a stop meet a write address that the engine has already decided on. A stop that
+arrives earlier always wins.
 
 The completion record of a job that times out or is aborted at cycle ``t`` has its first beat valid by ``t + 256 + 24 *
-CONTEXTS`` when ``m_cpl_tready`` is held high. If the job's write address was issued, the bound grows by ``2 * (Z + 512)``,
-which assumes ``m_axi_awready`` and ``m_axi_wready`` held high and every write response within 512 cycles of its last
-data beat. A stall of ``m_axi_awready`` adds its length to the bound. The abort cycle is
-the cycle its APB write completes.
+CONTEXTS``, and so does the record that was already queued at ``t``. If the job's write address was issued, the bound
+grows by ``2 * (Z + 512)``, which assumes every write response within 512 cycles of its last data beat. The bound
+depends on how long the consumers hold the engine back. It grows by one for every cycle from ``t`` to the record in
+which ``m_cpl_tvalid``, ``m_axi_awvalid`` or ``m_axi_wvalid`` is high while its ready is low, whichever job the held
+beat belongs to. With ``m_cpl_tready``, ``m_axi_awready`` and ``m_axi_wready`` held high the bound is the fixed figure.
 
 Decoding
 --------
@@ -889,8 +909,9 @@ Write and read rules:
 * Defect bitmaps are read during a decode's initialization. A write during a decode that uses the slot gives that decode
   either value for the word written.
 
-Abort and completion meet in a free order at the completion of the job: an abort that arrives after the job's completion
-record was queued has no effect, and one that arrives before the commit point makes the outcome aborted.
+Abort and completion meet in a free order at the completion of the job, as the table *Outcome of a stopped job*
+gives: an abort that arrives after the job's completion record was queued has no effect, and one that arrives more than
+four cycles before the commit point makes the outcome aborted.
 
 Statistics
 ----------

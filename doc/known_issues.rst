@@ -46,6 +46,12 @@ Failing checks
 
    * - check
      - reason
+   * - Output buffer free during a rebuild that meets a dead member (``make test-top_random_dead_members_s2``)
+     - Fails. Simulator seed 2 of the dead-member random case draws ready 84 % on the completion queue, 54 % on
+       descriptors, 75 % and 90 % on write address and data, gaps of 43 % and 19 % and a latency of 35 to 546 cycles.
+       Right after job 0x404d completes as uncorrectable, *RAID member* (its rebuild met the dead member and failed it
+       twice, after 7 reads in all), the checker ``erf_bus_obuf_checker`` reports a free of output slot 1
+       that is not full. Every record and page of the run still matched the model. The test is in ``KNOWN_FAILING``.
    * - Progress proof of the event selection (``make formal-flow_select``)
      - Undecided: PDR stopped at its 15-minute limit, and BMC stalled at depth 100. It stays out of ``make formal``
        (``FORMAL_OPEN``). Progress is checked in simulation by ``erf_flow_progress_checker`` and by the sequencer
@@ -64,14 +70,20 @@ Test and model weaknesses
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
-       issue order, which the sequencer model does not give, so the cases avoid that range. A stripe member pair is
-       exempt from the stop, so a pair's second read still goes out after the first fails, and the model cannot give
-       the member read count of a rebuild that meets a member failing twice.
+       issue order, which the sequencer model does not give, so the directed cases avoid that range. A stripe member
+       pair is exempt from the stop, so a pair's second read still goes out after the first fails, and the model cannot
+       give the member read count of a rebuild that meets a member failing twice. Cases with ``loose_stops`` (the
+       carried random cases) get a lower bound instead: the reads after the stop are listed as optional and the
+       record's read count is not compared, only that every required read was issued and no other.
    * - Random top-level test
-     - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
-       test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the
-       completion and write-data readies are both drawn at 100 %. Jobs that were aborted, given a short deadline or a
-       DRAM error page may end stopped or with the DRAM error in place of the model's outcome.
+     - Faults midway through soft reads, sweeps and member pairs, retry state and read disturb are only in the two
+       carried cases. There the read count of a job with such a fault is a lower bound, at most one fault per job
+       can be placed, and dies with read disturb get none. A job that shares retry state or a disturbed block with an
+       earlier job that was lost, stopped or refused its page is checked off the model's path, for its outcome class,
+       budget and page CRC only (4 to 15 of 48 jobs in the runs of this release). In the statistics, the response
+       counters of jobs with a loose read count or past their deadline are ranges, and so are the decoder counters of
+       stopped jobs and of jobs off the path. The four-cycle margin by which a commit point may follow a stop is
+       checked, like the completion bound under random readiness, in the random tests only.
    * - Decode backlog cover point
      - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
        excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one

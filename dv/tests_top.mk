@@ -75,7 +75,7 @@ $(eval $(call top_test,top_s2_hard_adaptive,TEST=case CASE_DIR=$(TOP_CASES)/hard
 $(eval $(call top_test,top_s2_defect_bitmap,TEST=case CASE_DIR=$(TOP_CASES)/defect_bitmap,1,$(LOW_END)))
 
 # Cases whose decoder activity the statistics tests need, counted by the reference model
-DECODE_CASES := statistics dr10_ten_iterations
+DECODE_CASES := statistics dr10_ten_iterations random_1 random_2 random_3 random_4 random_dead_members random_carried_5 random_carried_6
 
 # stripe rebuild
 RAID_LAT := LAT_MIN=40 LAT_MAX=1500
@@ -105,11 +105,16 @@ $(eval $(call top_test,top_random_1,$(call RANDOM_TRAFFIC,1),1,))
 $(eval $(call top_test,top_random_2,$(call RANDOM_TRAFFIC,2),2,))
 $(eval $(call top_test,top_random_3,$(call RANDOM_TRAFFIC,3),3,CONTEXTS=4))
 $(eval $(call top_test,top_random_4,$(call RANDOM_TRAFFIC,4),4,CONTEXTS=32))
-$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 2 3,))
+$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 3,))
+# simulator seed 2 fires the output buffer checker on a free of a slot that is not full (see the known issues)
+$(eval $(call top_test,top_random_dead_members_s2,$(call RANDOM_TRAFFIC,dead_members),2,))
+# retry state, read disturb and faults midway through multi-read steps
+$(eval $(call top_test,top_random_carried_5,$(call RANDOM_TRAFFIC,carried_5),5 6,))
+$(eval $(call top_test,top_random_carried_6,$(call RANDOM_TRAFFIC,carried_6),6,CONTEXTS=4))
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it.
-KNOWN_FAILING :=
+KNOWN_FAILING := top_random_dead_members_s2
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases

@@ -26,6 +26,8 @@ class erf_case;
   bit                  loaded;
   bit                  paused;  // a test holds back the next job, for a reset
   bit                  member_pages;  // a job also waits for a rebuild that may read its page as a member
+  bit                  carried_state;  // jobs share retry state and read disturb, so a stopped job changes later ones
+  bit                  retry_valid;  // the case sets TABLE_VALID bit 5
 
   function new(erf_env env, string dir);
     this.env = env;
@@ -166,6 +168,7 @@ class erf_case;
     erf_job page_job;
     int page_beat;
     int read_start[$];
+    int read_end[$];
     string kind;
 
     if (open_file("expected_cpl.hex", fd) == 0) return 0;
@@ -203,13 +206,17 @@ class erf_case;
     while ($fgets(
         line, fd
     )) begin
+      bit optional;
       if ($sscanf(line, "%d %h %h", index, addr_beat, offs_beat) != 3) continue;
+      optional = marked_optional(line);
       if (index < 0 || index >= case_jobs.size()) begin
         erf_log::error($sformatf("expected_reads.txt: read of completion %0d, which the case does not have", index));
         continue;
       end
       case_jobs[index].exp_addr.push_back(addr_beat);
       case_jobs[index].exp_offs.push_back(offs_beat);
+      case_jobs[index].exp_optional.push_back(optional);
+      if (optional) case_jobs[index].loose_reads = 1;
     end
     $fclose(fd);
 
@@ -264,11 +271,12 @@ class erf_case;
       $fclose(fd);
     end
 
-    // fault numbers count reads over the whole case in job order
+    // Fault numbers count the reads over the whole case in job order, without the optional ones.
     start = 0;
     foreach (case_jobs[i]) begin
       read_start.push_back(start);
-      start += case_jobs[i].exp_addr.size();
+      for (int k = 0; k < case_jobs[i].exp_optional.size(); k++) if (!case_jobs[i].exp_optional[k]) start++;
+      read_end.push_back(start);
     end
     if (open_file("faults.txt", fd) == 0) return 0;
     while ($fgets(
@@ -279,7 +287,7 @@ class erf_case;
       if ($sscanf(line, "%d %s", number, kind) != 2) continue;
       unit = -1;
       foreach (case_jobs[i])
-      if (number >= read_start[i] && number < read_start[i] + case_jobs[i].exp_addr.size()) unit = i;
+      if (number >= read_start[i] && number < read_end[i]) unit = i;
       if (unit < 0) begin
         erf_log::error($sformatf("fault on read %0d belongs to no job", number));
         continue;
@@ -304,6 +312,14 @@ class erf_case;
     end
     $fclose(fd);
     return 1;
+  endfunction
+
+  // A read line that ends in the word optional. A scan for a fourth word would not do, because one simulator answers
+  // a missing word with end of input.
+  static function bit marked_optional(string line);
+    int last = line.len() - 1;
+    while (last >= 0 && (line[last] == "\n" || line[last] == " " || line[last] == "\r")) last--;
+    return last >= 7 && line.substr(last - 7, last) == "optional";
   endfunction
 
   // Pages of a measured case, in the format of expected_dram.txt
@@ -351,8 +367,70 @@ class erf_case;
           && (env.sb.stripes.is_member(other.chan(), other.die(), job.chan(), job.die())
               || env.sb.stripes.is_member(job.chan(), job.die(), other.chan(), other.die())))
         return 1;
+      if (carried_state && reads_entry_of(job, other) || carried_state && reads_entry_of(other, job)) return 1;
     end
     return 0;
+  endfunction
+
+  // A job reads the retry-state entry of its own die and, in a rebuild, those of its group's members.
+  function bit reads_entry_of(erf_job reader, erf_job writer);
+    if (reader.plane() != writer.plane() || reader.ptype() != writer.ptype()) return 0;
+    if (reader.chan() == writer.chan() && reader.die() == writer.die()) return 1;
+    return env.sb.stripes != null && env.sb.stripes.is_member(reader.chan(), reader.die(), writer.chan(), writer.die());
+  endfunction
+
+  function bit disturbed_block(erf_job job);
+    int index = job.chan() * 8 + job.die();
+    return env.nand_model.die_disturb_reads.exists(index) && env.nand_model.die_disturb_reads[index] > 0;
+  endfunction
+
+  // The model's reads of a job include member reads, so it reaches a rebuild
+  function bit rebuilds(erf_job job);
+    foreach (job.exp_addr[k]) if (job.exp_addr[k][16:10] != {job.die(), job.chan()}) return 1;
+    return 0;
+  endfunction
+
+  // With carried state, a job that an earlier job left off the model's path is checked for what holds on any path:
+  // an allowed outcome, reads within the budget, and a good page if it succeeds. An earlier job leaves the path of
+  // a job that reads its retry-state entry when the two may have written back different offsets, which happens when
+  // the model's job is corrected and the engine's is lost, stopped or refused its page, or when the earlier job was
+  // off the path itself. On a die with read disturb, it leaves the path of the later jobs of its block when its reads
+  // may differ from the model's.
+  function void mark_path(erf_job job);
+    bit [7:0] stops;
+    if (!carried_state || job.beats.size() < 3) return;
+    foreach (case_jobs[i]) begin
+      erf_job other = case_jobs[i];
+      bit lost, stopped, model_wrote, engine_wrote, retry_off, reads_off, entry;
+      if (other == job) break;
+      if (other.beats.size() < 3 || other.accept_cycle < 0) continue;
+      lost = other.completions == 0;
+      stopped = !lost && (other.got_record[0][18:16] == 3'd5 || other.got_record[0][18:16] == 3'd6);
+      model_wrote = other.exp_record[0][18:16] == 3'd0;
+      engine_wrote = !lost && other.got_record[0][18:16] == 3'd0;
+      retry_off = other.unknown_path ? model_wrote || engine_wrote || lost : model_wrote != engine_wrote || lost;
+      reads_off = other.unknown_path || lost || stopped || other.loose_reads;
+      entry = other.chan() == job.chan() && other.die() == job.die() && other.plane() == job.plane()
+          && other.ptype() == job.ptype() || rebuilds(job) && reads_entry_of(job, other);
+      if (retry_off && retry_valid && entry
+          || reads_off && disturbed_block(job) && other.chan() == job.chan() && other.die() == job.die()
+             && other.plane() == job.plane() && other.block() == job.block())
+        job.unknown_path = 1;
+    end
+    if (!job.unknown_path || job.expect_kind == ERF_EXPECT_NONE) return;
+    stops = job.expect_kind == ERF_EXPECT_RECORD_OR_STOP ? job.outcome_mask & 8'h60 : 8'h00;
+    // corrected, rebuilt, erased or uncorrectable, or a DRAM error in place of the first two
+    job.outcome_mask = 8'h0F | stops;
+    if (env.dram.error_pages.exists(job.dram_addr())) job.outcome_mask = 8'h8C | stops;
+    job.expect_kind = ERF_EXPECT_OUTCOME;
+    job.check_reason = 0;
+    job.check_desc = 0;
+  endfunction
+
+  function void send(erf_job job);
+    mark_path(job);
+    env.submit(job);
+    submitted++;
   endfunction
 
   function int completed_of_first(int count);
@@ -412,8 +490,7 @@ class erf_case;
                                      limit));
         end
         while (paused) @(posedge env.ctl.clk);
-        env.submit(item.job);
-        submitted++;
+        send(item.job);
       end else if (serial) begin
         env.job_agent.wait_idle();
         wait_first(item.count, limit);
@@ -435,8 +512,7 @@ class erf_case;
         waited = 0;
         for (int k = 0; k < waiting.size(); k++) begin
           if (!conflicts(waiting[k])) begin
-            env.submit(waiting[k]);
-            submitted++;
+            send(waiting[k]);
             waiting.delete(k);
             k--;
           end

@@ -38,6 +38,9 @@ class erf_job;
   bit [63:0] exp_addr[$];  // expected descriptor beats, tags ignored
   bit [63:0] exp_offs[$];
   bit exp_used[int];
+  bit exp_optional[$];  // reads the engine may or may not issue after a step stops early
+  bit loose_reads;  // the model's read count of this job is a lower bound
+  bit unknown_path;  // an earlier job left retry state or read disturb other than the model's
   bit check_desc;
   bit [63:0] got_record[4];
   int member_outstanding;  // stripe member reads issued and not yet answered

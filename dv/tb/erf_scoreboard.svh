@@ -1,6 +1,9 @@
 // Completion, read and DRAM checks against the reference model's expectations
 
 class erf_scoreboard;
+  // cycles by which the commit point may follow a stop that came too late to prevent it
+  localparam int STOP_MARGIN = 4;
+
   virtual erf_tb_ctl_if ctl;
   erf_dram_model        dram;
   int                   z;
@@ -19,6 +22,18 @@ class erf_scoreboard;
   longint               stalls_min;
   longint               stalls_max;
   int                   decodes_unknown;
+  // Counts that may be higher than stat by up to this much, where the testbench cannot tell an event
+  longint               stat_slack                       [40];
+  // Responses that count either by their class or as dropped
+  longint               either_dropped;
+  // ERR_CAUSE bits provoked since the last rst, and bits that may have been
+  bit            [ 5:0] causes;
+  bit            [ 5:0] maybe_causes;
+
+  // Cycles in which a completion beat, a write address or write data waited for its ready, in cycle order
+  longint               cpl_held                         [$];
+  longint               aw_held                          [$];
+  longint               w_held                           [$];
 
   function new(virtual erf_tb_ctl_if ctl, erf_dram_model dram, int z, int contexts);
     this.ctl = ctl;
@@ -66,6 +81,10 @@ class erf_scoreboard;
 
   function void stat_clear();
     foreach (stat[i]) stat[i] = 0;
+    foreach (stat_slack[i]) stat_slack[i] = 0;
+    either_dropped = 0;
+    causes = 0;
+    maybe_causes = 0;
     stalls_min = 0;
     stalls_max = 0;
     decodes_unknown = 0;
@@ -78,22 +97,41 @@ class erf_scoreboard;
 
   // A response to a read from before the last rst, or to no read, is dropped and sets STALE_TAG. One whose job
   // has ended or been stopped is stale and dropped without a cause. Every other response counts by its class.
+  //
+  // A job whose step may stop early can have responses of that step still in flight, which are then stale. So can a
+  // job past its deadline that has not completed. Such responses count either way.
   function void response_done(erf_read read, bit current);
+    int class_word;
+    bit [5:0] cause;
     if (!current || read.epoch < 0) begin
       stat[7]++;
       stat[15]++;
-    end else if (read.job != null && (read.job.completions != 0 || read.job.stop_cycle >= 0 &&
-                                      read.job.stop_cycle <= ctl.cycle)) begin
-      stat[7]++;
-    end else begin
-      case (read.resp)
-        ERF_RESP_GOOD: stat[3]++;
-        ERF_RESP_SHORT: stat[4]++;
-        ERF_RESP_LONG, ERF_RESP_LONG_FAIL: stat[5]++;
-        default: stat[6]++;
-      endcase
-      if (read.resp != ERF_RESP_GOOD) stat[15]++;
+      causes[0] = 1'b1;
+      return;
     end
+    if (read.job != null && (read.job.completions != 0 || read.job.stop_cycle >= 0 &&
+                             read.job.stop_cycle <= ctl.cycle)) begin
+      stat[7]++;
+      return;
+    end
+    case (read.resp)
+      ERF_RESP_GOOD: class_word = 3;
+      ERF_RESP_SHORT: class_word = 4;
+      ERF_RESP_LONG, ERF_RESP_LONG_FAIL: class_word = 5;
+      default: class_word = 6;
+    endcase
+    cause = class_word == 3 ? 6'd0 : 6'(1 << (class_word - 3));
+    if (read.job != null && (read.job.loose_reads || read.job.accept_cycle >= 0 && read.job.deadline() != 0 &&
+                             ctl.cycle >= read.job.accept_cycle + longint'(read.job.deadline()))) begin
+      stat_slack[class_word]++;
+      either_dropped++;
+      maybe_causes |= cause;
+      if (class_word != 3) stat_slack[15]++;
+      return;
+    end
+    stat[class_word]++;
+    causes |= cause;
+    if (class_word != 3) stat[15]++;
   endfunction
 
   function void count_record(erf_cpl_record rec, erf_job job);
@@ -105,8 +143,29 @@ class erf_scoreboard;
     stat[16+outcome]++;
     stat[24+bin]++;
     if (outcome == 3'd4 || outcome == 3'd7) stat[15]++;
+    if (outcome == 3'd4) causes[4] = 1'b1;
+    if (outcome == 3'd7) causes[5] = 1'b1;
     if (job == null || job.exp_decodes < 0) begin
       decodes_unknown++;
+      return;
+    end
+    // A job off the model's path may decode any number of times. We allow it one decode per read of its budget and
+    // per step, each to the iteration limit.
+    if (job.unknown_path) begin
+      stat_slack[8] += 16 + job.budget();
+      stat_slack[9] += 16 + job.budget();
+      stat_slack[10] += 30 * (16 + job.budget());
+      stat_slack[12]++;
+      stalls_max += job.exp_stalls_max * (16 + job.budget());
+      return;
+    end
+    // a stopped job ran a prefix of the model's decodes
+    if (outcome == 3'd5 || outcome == 3'd6) begin
+      stat_slack[8] += job.exp_decodes;
+      stat_slack[9] += job.exp_decodes;
+      stat_slack[10] += job.exp_iterations;
+      stat_slack[12] += job.exp_early;
+      stalls_max += job.exp_stalls_max;
       return;
     end
     stat[8] += job.exp_decodes;
@@ -260,16 +319,57 @@ class erf_scoreboard;
         dram.page_awvalid_cycle[job.dram_addr()] >= job.accept_cycle;
   endfunction
 
-  // The bound assumes a fabric that takes the write address. A test that holds AWREADY low adds the wait to it.
-  function int completion_bound(erf_job job);
-    int bound = 256 + 24 * contexts;
-    if (committed(job)) begin
-      bit [47:0] addr = job.dram_addr();
-      bound += 2 * (z + 512);
-      if (dram.page_aw_cycle.exists(addr) && dram.page_aw_cycle[addr] > dram.page_awvalid_cycle[addr])
-        bound += int'(dram.page_aw_cycle[addr] - dram.page_awvalid_cycle[addr]);
+  // Entries of a list in cycle order that fall in first to last - 1
+  function longint held_between(const ref longint held[$], input longint first, input longint last);
+    return longint'(first_at(held, last)) - longint'(first_at(held, first));
+  endfunction
+
+  function int first_at(const ref longint held[$], input longint cycle);
+    int low = 0;
+    int high = held.size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (held[middle] < cycle) low = middle + 1;
+      else high = middle;
     end
+    return low;
+  endfunction
+
+  // Every cycle from the stop to the record in which a ready held back the completion queue, the write address or the
+  // write data stretches the bound by one.
+  function longint completion_bound(erf_job job, longint stop, longint first_valid);
+    longint bound = 256 + 24 * contexts;
+    if (committed(job)) bound += 2 * (z + 512);
+    bound += held_between(cpl_held, stop, first_valid) + held_between(aw_held, stop, first_valid)
+        + held_between(w_held, stop, first_valid);
     return bound;
+  endfunction
+
+  // The cycle an abort or the deadline stopped a job, or -1
+  function longint stop_of(erf_job job);
+    longint stop = job.stop_cycle;
+    longint deadline_cycle = job.accept_cycle + longint'(job.deadline());
+    if (job.outcome_mask[5] && job.expect_kind == ERF_EXPECT_RECORD_OR_STOP && job.accept_cycle >= 0
+        && (stop < 0 || deadline_cycle < stop))
+      stop = deadline_cycle;
+    return stop;
+  endfunction
+
+  // A stopped job ends by the phase it was in at the stop. Before the commit point that is the stop outcome, at it
+  // the decode outcome, and a record queued before the stop is delivered within the bound.
+  function void check_phase(erf_job job, bit [2:0] outcome, longint first_valid);
+    longint stop = stop_of(job);
+    bit [47:0] addr = job.dram_addr();
+    if (stop < 0 || outcome == 3'd5 || outcome == 3'd6) return;
+    if (outcome == 3'd0 || outcome == 3'd1 || outcome == 3'd7) begin
+      erf_log::check(committed(job) && dram.page_awvalid_cycle[addr] <= stop + STOP_MARGIN, $sformatf(
+                     "job 0x%04h stopped at cycle %0d but completed with outcome %0d, commit point %0d", job.tag, stop,
+                     outcome, committed(job) ? dram.page_awvalid_cycle[addr] : -1));
+    end else begin
+      erf_log::check(first_valid - stop <= completion_bound(job, stop, first_valid), $sformatf(
+                     "job 0x%04h stopped at cycle %0d, its record of outcome %0d came %0d cycles later, bound %0d",
+                     job.tag, stop, outcome, first_valid - stop, completion_bound(job, stop, first_valid)));
+    end
   endfunction
 
   function void record(erf_cpl_record rec);
@@ -323,25 +423,19 @@ class erf_scoreboard;
                    "job 0x%04h reports %0d reads, %0d descriptors seen", tag, rec.beats[0][29:24], job.reads_seen));
     erf_log::check(rec.beats[0][29:24] <= job.budget() || outcome == 3'd4, $sformatf(
                    "job 0x%04h reports %0d reads over its budget %0d", tag, rec.beats[0][29:24], job.budget()));
-    if (bound_checks && !job.no_bound && job.accept_cycle >= 0 && job.deadline() != 0)
-      erf_log::check(longint'(latency) <= longint'(job.deadline()) + completion_bound(job), $sformatf(
-                     "job 0x%04h latency %0d passes deadline %0d plus bound %0d",
-                     tag,
-                     latency,
-                     job.deadline(),
-                     completion_bound(
-                         job
-                     )
-                     ));
-    if (bound_checks && !job.no_bound && job.stop_cycle >= 0 && (outcome == 3'd5 || outcome == 3'd6))
-      erf_log::check(rec.first_valid_cycle - job.stop_cycle <= completion_bound(job), $sformatf(
-                     "job 0x%04h completed %0d cycles after its stop, bound %0d",
-                     tag,
-                     rec.first_valid_cycle - job.stop_cycle,
-                     completion_bound(
-                         job
-                     )
-                     ));
+    if (bound_checks && !job.no_bound && job.accept_cycle >= 0 && job.deadline() != 0) begin
+      longint deadline_cycle = job.accept_cycle + longint'(job.deadline());
+      longint bound = completion_bound(job, deadline_cycle, rec.first_valid_cycle);
+      erf_log::check(longint'(latency) <= longint'(job.deadline()) + bound, $sformatf(
+                     "job 0x%04h latency %0d passes deadline %0d plus bound %0d", tag, latency, job.deadline(), bound));
+    end
+    if (bound_checks && !job.no_bound && job.stop_cycle >= 0 && (outcome == 3'd5 || outcome == 3'd6)) begin
+      longint bound = completion_bound(job, job.stop_cycle, rec.first_valid_cycle);
+      erf_log::check(rec.first_valid_cycle - job.stop_cycle <= bound, $sformatf(
+                     "job 0x%04h completed %0d cycles after its stop, bound %0d", tag,
+                     rec.first_valid_cycle - job.stop_cycle, bound));
+    end
+    if (job.expect_kind == ERF_EXPECT_RECORD_OR_STOP) check_phase(job, outcome, rec.first_valid_cycle);
 
     // model expectations
     if (job.expect_kind == ERF_EXPECT_RECORD_OR_STOP && (outcome == 3'd5 || outcome == 3'd6)) begin
@@ -360,6 +454,7 @@ class erf_scoreboard;
         end
         diff = field_diff(got, exp);
         erf_log::check(diff == "", $sformatf("job 0x%04h record differs from the model (seen/model):%s", tag, diff));
+        if (job.check_desc) check_reads_used(job);
       end
     end else begin
       erf_log::check(job.outcome_mask[outcome], $sformatf(
@@ -369,6 +464,16 @@ class erf_scoreboard;
                        "job 0x%04h reason %0d, expected %0d", tag, reason, job.exp_reason));
     end
     check_page(job, outcome);
+  endfunction
+
+  // Every read the model must issue was seen. Reads that may follow an early stop are optional.
+  function void check_reads_used(erf_job job);
+    int missing = 0;
+    foreach (job.exp_addr[k]) begin
+      bit optional = k < job.exp_optional.size() && job.exp_optional[k];
+      if (!optional && !job.exp_used.exists(k)) missing++;
+    end
+    erf_log::check(missing == 0, $sformatf("job 0x%04h did not issue %0d of the model's reads", job.tag, missing));
   endfunction
 
   function void check_page(erf_job job, bit [2:0] outcome);

@@ -106,6 +106,9 @@ module erf_tb_top;
   erf_env   env;
   erf_tests tests;
 
+  // ready holds, for the completion bound
+  always @(negedge clk) if (env != null) env.note_holds();
+
   initial begin
     string name;
     longint unsigned seed;

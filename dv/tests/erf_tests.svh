@@ -44,9 +44,10 @@ class erf_tests;
     return base.load();
   endfunction
 
-  task play_base_setup();
+  task play_base_setup(bit keep_retry_state = 0);
     foreach (base.items[i]) begin
       if (base.items[i].kind == "job") break;
+      if (keep_retry_state && base.items[i].addr >= 16'h1000 && base.items[i].addr < 16'h2000) continue;
       if (base.items[i].kind == "apb") begin
         env.apb.write(base.items[i].addr, base.items[i].data, base.items[i].expect_error);
         if (base.items[i].addr >= 16'h0040 && base.items[i].addr < 16'h0080 && !base.items[i].expect_error)
@@ -74,6 +75,8 @@ class erf_tests;
     job.exp_page = source.exp_page;
     job.exp_addr = source.exp_addr;
     job.exp_offs = source.exp_offs;
+    job.exp_optional = source.exp_optional;
+    job.loose_reads = source.loose_reads;
     job.check_desc = 1;
     job.exp_decodes = source.exp_decodes;
     job.exp_iterations = source.exp_iterations;
@@ -120,6 +123,17 @@ class erf_tests;
   task abort_job(erf_job job);
     env.abort(job.tag);
     job.stop_cycle = env.ctl.cycle;
+  endtask
+
+  // ERR_CAUSE against the causes the testbench saw since the last rst. A cause that only a response of uncertain
+  // class could have set may read either way.
+  task check_seen_causes(string what);
+    bit [31:0] value;
+    bit [5:0] either = env.sb.maybe_causes & ~env.sb.causes;
+    env.read_err_cause(value);
+    erf_log::check((value[5:0] & ~either) == env.sb.causes, $sformatf(
+                   "ERR_CAUSE %s: 0x%02h, the testbench saw causes 0x%02h and maybe 0x%02h", what, value[5:0],
+                   env.sb.causes, either));
   endtask
 
   task check_err_cause(bit [31:0] expected, string what);
@@ -621,6 +635,8 @@ class erf_tests;
   // Statistics window
   localparam bit [15:0] STAT_BASE = 16'h0100;
   localparam int STAT_WORDS = 40;
+  localparam int STAT_RESP_GOOD = 3;
+  localparam int STAT_RESP_DROPPED = 7;
   localparam int STAT_ITERATIONS = 10;
   localparam int STAT_STALLS = 11;
   localparam int STAT_BUF_WAIT = 13;
@@ -659,6 +675,9 @@ class erf_tests;
   task compare_stats(string when);
     bit [31:0] value[STAT_WORDS];
     string shown;
+    longint slack;
+    longint responses;
+    longint counted;
     env.cycles(64);
     for (int i = 1; i < STAT_WORDS; i++) read_stat(i, value[i]);
     erf_log::check(env.sb.decodes_unknown == 0, $sformatf(
@@ -672,9 +691,25 @@ class erf_tests;
                        "%s: STAT_STALLS %0d, model %0d to %0d", when, value[i], env.sb.stalls_min, env.sb.stalls_max));
         continue;
       end
-      erf_log::check(longint'(value[i]) == env.sb.stat[i], $sformatf(
-                     "%s: %s reads %0d, testbench counted %0d", when, stat_name(i), value[i], env.sb.stat[i]));
+      slack = i == STAT_RESP_DROPPED ? env.sb.either_dropped : env.sb.stat_slack[i];
+      if (slack == 0)
+        erf_log::check(longint'(value[i]) == env.sb.stat[i], $sformatf(
+                       "%s: %s reads %0d, testbench counted %0d", when, stat_name(i), value[i], env.sb.stat[i]));
+      else
+        erf_log::check(longint'(value[i]) >= env.sb.stat[i] && longint'(value[i]) <= env.sb.stat[i] + slack,
+                       $sformatf("%s: %s reads %0d, testbench counted %0d to %0d", when, stat_name(i), value[i],
+                                 env.sb.stat[i], env.sb.stat[i] + slack));
     end
+    // a response that counts either by its class or as dropped counts once
+    responses = 0;
+    counted = env.sb.either_dropped;
+    for (int i = STAT_RESP_GOOD; i <= STAT_RESP_DROPPED; i++) begin
+      responses += value[i];
+      counted += env.sb.stat[i];
+    end
+    erf_log::check(responses == counted, $sformatf(
+                   "%s: the response counters add up to %0d, the testbench saw %0d responses", when, responses,
+                   counted));
     erf_log::check(value[STAT_BUF_WAIT] <= value[STAT_BUF_WAIT_SUM] &&
                        longint'(value[STAT_BUF_WAIT_SUM]) <= longint'(env.contexts) * longint'(value[STAT_BUF_WAIT]),
                    $sformatf("%s: STAT_BUF_WAIT %0d against STAT_BUF_WAIT_SUM %0d", when, value[STAT_BUF_WAIT],

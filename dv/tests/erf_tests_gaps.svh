@@ -186,7 +186,7 @@
     erf_log::check(span <= longint'(rebuild.deadline()), $sformatf(
                    "%s: rebuild took %0d cycles, past its deadline of %0d", label, span, rebuild.deadline()));
     $display("[tb] rebuild %s: %0d cycles from acceptance to record (deadline %0d, bound %0d), first member read after %0d",
-             label, span, rebuild.deadline(), env.sb.completion_bound(rebuild),
+             label, span, rebuild.deadline(), env.sb.completion_bound(rebuild, rebuild.first_valid_cycle, rebuild.first_valid_cycle),
              rebuild.first_member_cycle - rebuild.accept_cycle);
     $display("[tb] rebuild %s: mean member read %0.1f cycles, rebuild %0.1f member-read times", label, member_time,
              member_time == 0.0 ? 0.0 : real'(span) / member_time);

@@ -44,7 +44,8 @@
     env.reset(1'b0, env.rng.range(2, 12));
     env.apb.read(16'h0010, status);
     erf_log::check(status[1] == 1'b1, $sformatf("STATUS 0x%08h lacks QUARANTINE in the first cycle after rst", status));
-    play_base_setup();
+    // The retry state survives rst and holds the write-backs of the jobs before it, so it is not loaded again.
+    play_base_setup(drawn.retry_valid);
     while (env.seq.pending.size() != 0 || env.seq.sending) @(posedge env.ctl.clk);
     env.apb.write(16'h0024, 32'h1);
     erf_log::note($sformatf("rst with %0d jobs running, %0d stale responses so far", running.size(),
@@ -62,6 +63,8 @@
     int dram_errors = 0;
     int stopped = 0;
     int compared = 0;
+    int loose = 0;
+    int off_path = 0;
     bit running = 1;
     longint unsigned timing_seed = {$urandom, $urandom};
 
@@ -75,7 +78,7 @@
     env.seq.gap_percent = env.rng.range(0, 30);
     env.seq.latency_min = env.rng.range(20, 200);
     env.seq.latency_max = env.seq.latency_min + env.rng.range(50, 1500);
-    env.sb.bound_checks = env.cpl_agent.ready_percent == 100 && env.dram.wready_percent == 100;
+    env.sb.bound_checks = 1;
     $display("[tb] timing seed %0d: ready cpl %0d rd %0d aw %0d w %0d, gaps job %0d rdat %0d, latency %0d to %0d",
              timing_seed, env.cpl_agent.ready_percent, env.seq.ready_percent, env.dram.awready_percent,
              env.dram.wready_percent, env.job_agent.gap_percent, env.seq.gap_percent, env.seq.latency_min,
@@ -85,6 +88,11 @@
     if (!drawn.load()) return;
     base = drawn;
     drawn.member_pages = 1;
+    foreach (drawn.items[i]) begin
+      if (drawn.items[i].kind == "job") break;
+      if (drawn.items[i].kind == "apb" && drawn.items[i].addr == 16'h000C) drawn.retry_valid = drawn.items[i].data[5];
+    end
+    drawn.carried_state = drawn.retry_valid || env.nand_model.die_disturb_reads.size() != 0;
     // a delivered page whose write the fabric refuses ends the job as a DRAM error, with the model's reads
     foreach (drawn.case_jobs[i]) begin
       erf_job job = drawn.case_jobs[i];
@@ -129,10 +137,14 @@
     while (env.seq.pending.size() != 0 || env.seq.sending) @(posedge env.ctl.clk);
     env.cycles(200);
     env.apb.read_check(16'h0010, 32'h1, 32'hFFFF, "STATUS at the end of the traffic");
+    check_seen_causes("at the end of the traffic");
+    compare_stats("at the end of the traffic");
 
     foreach (drawn.case_jobs[i]) begin
       erf_job job = drawn.case_jobs[i];
+      if (job.loose_reads) loose++;
       if (job.completions == 0) continue;
+      if (job.unknown_path) off_path++;
       if (job.got_record[0][18:16] == 3'd5 || job.got_record[0][18:16] == 3'd6) stopped++;
       else if (job.expect_kind == ERF_EXPECT_RECORD || job.expect_kind == ERF_EXPECT_RECORD_OR_STOP) compared++;
     end
@@ -141,4 +153,6 @@
              drawn.case_jobs.size(), compared, stopped, lost, resets);
     $display("[tb] %0d aborts, %0d short deadlines, %0d DRAM error pages, %0d stale responses", aborts, short_deadlines,
              dram_errors, env.seq.stale_responses);
+    $display("[tb] %0d jobs with a read count the model bounds from below, %0d records checked off the model's path",
+             loose, off_path);
   endtask
