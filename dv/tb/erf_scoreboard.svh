@@ -466,12 +466,22 @@ class erf_scoreboard;
     check_page(job, outcome);
   endfunction
 
-  // Every read the model must issue was seen. Reads that may follow an early stop are optional.
+  // Every read the model must issue was seen. Reads that may follow an early stop are optional. A rerun repeats the
+  // reads of the attempt it follows, so a seen read may have taken an optional entry of the same descriptor in place
+  // of a required one, and the entries are counted by descriptor.
   function void check_reads_used(erf_job job);
     int missing = 0;
     foreach (job.exp_addr[k]) begin
-      bit optional = k < job.exp_optional.size() && job.exp_optional[k];
-      if (!optional && !job.exp_used.exists(k)) missing++;
+      int required = 0;
+      int used = 0;
+      bit first = 1;
+      foreach (job.exp_addr[j]) begin
+        if (job.exp_addr[j][63:6] != job.exp_addr[k][63:6] || job.exp_offs[j][63:6] != job.exp_offs[k][63:6]) continue;
+        if (j < k) first = 0;
+        if (!(j < job.exp_optional.size() && job.exp_optional[j])) required++;
+        if (job.exp_used.exists(j)) used++;
+      end
+      if (first && used < required) missing += required - used;
     end
     erf_log::check(missing == 0, $sformatf("job 0x%04h did not issue %0d of the model's reads", job.tag, missing));
   endfunction
