@@ -52,6 +52,12 @@ Failing checks
        Right after job 0x404d completes as uncorrectable, *RAID member* (its rebuild met the dead member and failed it
        twice, after 7 reads in all), the checker ``erf_bus_obuf_checker`` reports a free of output slot 1
        that is not full. Every record and page of the run still matched the model. The test is in ``KNOWN_FAILING``.
+   * - Statistics of ``top_random_carried_6`` in the coverage build
+     - Fails in Verilator (``make coverage``), passes in the project's simulator. Verilator's timing draw for seed 6
+       (ready 91 % on completions, 47 % on descriptors, 51 % and 97 % on write address and data, latency 116 to 960)
+       ends with ``STAT_RESP_GOOD`` at 45 where the testbench counted 46 good responses. Whether the testbench misses a
+       response that the engine may drop as stale or the engine drops one it must count is not yet known. The test is
+       in ``KNOWN_FAILING``, so neither ``make test`` nor ``make coverage`` counts it.
    * - Progress proof of the event selection (``make formal-flow_select``)
      - Undecided: PDR stopped at its 15-minute limit, and BMC stalled at depth 100. It stays out of ``make formal``
        (``FORMAL_OPEN``). Progress is checked in simulation by ``erf_flow_progress_checker`` and by the sequencer
