@@ -53,12 +53,6 @@ Failing checks
 
    * - check
      - reason
-   * - Output buffer free during a rebuild that meets a dead member (``make test-top_random_dead_members_s2``)
-     - Fails. Simulator seed 2 of the dead-member random case draws ready 84 % on the completion queue, 54 % on
-       descriptors, 75 % and 90 % on write address and data, gaps of 43 % and 19 % and a latency of 35 to 546 cycles.
-       Right after job 0x404d completes as uncorrectable, *RAID member* (its rebuild met the dead member and failed it
-       twice, after 7 reads in all), the checker ``erf_bus_obuf_checker`` reports a free of output slot 1
-       that is not full. Every record and page of the run still matched the model. The test is in ``KNOWN_FAILING``.
    * - Statistics of ``top_random_carried_6`` in the coverage build
      - Fails in Verilator (``make coverage``), passes in the project's simulator. Verilator's timing draw for seed 6
        (ready 91 % on completions, 47 % on descriptors, 51 % and 97 % on write address and data, latency 116 to 960)
@@ -83,11 +77,13 @@ Test and model weaknesses
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
-       issue order, which the sequencer model does not give, so the directed cases avoid that range. A stripe member
-       pair is exempt from the stop, so a pair's second read still goes out after the first fails, and the model cannot
-       give the member read count of a rebuild that meets a member failing twice. Cases with ``loose_stops`` (the
-       carried random cases) get a lower bound instead: the reads after the stop are listed as optional and the
-       record's read count is not compared, only that every required read was issued and no other.
+       issue order, which the sequencer model does not give, so the directed cases avoid that range. Cases with
+       ``loose_stops`` (the carried random cases) get a lower bound instead. The reads after the stop are listed as
+       optional, and the record's read count is not compared, only that every required read was issued, no other, and
+       as many as the descriptors seen. A rebuild is modelled apart from this. The model walks every order of member
+       reads and decodes that the rebuild rules of the specification allow and lists a member read as required only
+       where every order issues it. So the member reads of a rebuild that loses a member are a range, and its read
+       count, decode count and last-decode fields are compared only where every order gives the same value.
    * - Random top-level test
      - Faults midway through soft reads, sweeps and member pairs, retry state and read disturb are only in the two
        carried cases. There the read count of a job with such a fault is a lower bound, at most one fault per job

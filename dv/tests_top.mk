@@ -116,16 +116,14 @@ $(eval $(call top_test,top_random_1,$(call RANDOM_TRAFFIC,1),1,))
 $(eval $(call top_test,top_random_2,$(call RANDOM_TRAFFIC,2),2,))
 $(eval $(call top_test,top_random_3,$(call RANDOM_TRAFFIC,3),3,CONTEXTS=4))
 $(eval $(call top_test,top_random_4,$(call RANDOM_TRAFFIC,4),4,CONTEXTS=32))
-$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 3,))
-# simulator seed 2 fires the output buffer checker on a free of a slot that is not full (see the known issues)
-$(eval $(call top_test,top_random_dead_members_s2,$(call RANDOM_TRAFFIC,dead_members),2,))
+$(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_members),1 2 3,))
 # retry state, read disturb and faults midway through multi-read steps
 $(eval $(call top_test,top_random_carried_5,$(call RANDOM_TRAFFIC,carried_5),5 6,))
 $(eval $(call top_test,top_random_carried_6,$(call RANDOM_TRAFFIC,carried_6),6,CONTEXTS=4))
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it.
-KNOWN_FAILING := top_random_dead_members_s2 top_random_carried_6
+KNOWN_FAILING := top_random_carried_6
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases

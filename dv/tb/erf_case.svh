@@ -208,7 +208,7 @@ class erf_case;
     )) begin
       bit optional;
       if ($sscanf(line, "%d %h %h", index, addr_beat, offs_beat) != 3) continue;
-      optional = marked_optional(line);
+      optional = marked(line, "optional");
       if (index < 0 || index >= case_jobs.size()) begin
         erf_log::error($sformatf("expected_reads.txt: read of completion %0d, which the case does not have", index));
         continue;
@@ -216,6 +216,7 @@ class erf_case;
       case_jobs[index].exp_addr.push_back(addr_beat);
       case_jobs[index].exp_offs.push_back(offs_beat);
       case_jobs[index].exp_optional.push_back(optional);
+      case_jobs[index].exp_late.push_back(marked(line, "late"));
       if (optional) case_jobs[index].loose_reads = 1;
     end
     $fclose(fd);
@@ -256,8 +257,10 @@ class erf_case;
       while ($fgets(
           line, fd
       )) begin
-        int decodes, iterations, early, stalls_min, stalls_max;
-        if ($sscanf(line, "%d %d %d %d %d %d", index, decodes, iterations, early, stalls_min, stalls_max) != 6) continue;
+        int decodes, iterations, early, stalls_min, stalls_max, decodes_extra, iterations_extra;
+        if ($sscanf(line, "%d %d %d %d %d %d %d %d", index, decodes, iterations, early, stalls_min, stalls_max,
+                    decodes_extra, iterations_extra) != 8)
+          continue;
         if (index < 0 || index >= case_jobs.size()) begin
           erf_log::error($sformatf("decodes.txt: row of completion %0d, which the case does not have", index));
           continue;
@@ -267,6 +270,8 @@ class erf_case;
         case_jobs[index].exp_early = early;
         case_jobs[index].exp_stalls_min = stalls_min;
         case_jobs[index].exp_stalls_max = stalls_max;
+        case_jobs[index].exp_decodes_extra = decodes_extra;
+        case_jobs[index].exp_iterations_extra = iterations_extra;
       end
       $fclose(fd);
     end
@@ -314,12 +319,12 @@ class erf_case;
     return 1;
   endfunction
 
-  // A read line that ends in the word optional. A scan for a fourth word would not do, because one simulator answers
-  // a missing word with end of input.
-  static function bit marked_optional(string line);
-    int last = line.len() - 1;
-    while (last >= 0 && (line[last] == "\n" || line[last] == " " || line[last] == "\r")) last--;
-    return last >= 7 && line.substr(last - 7, last) == "optional";
+  // A read line that holds a word after its three numbers. A scan for a fourth word would not do, because one
+  // simulator answers a missing word with end of input. Neither word is made of hex digits.
+  static function bit marked(string line, string word);
+    for (int i = 0; i + word.len() <= line.len(); i++)
+      if (line.substr(i, i + word.len() - 1) == word) return 1;
+    return 0;
   endfunction
 
   // Pages of a measured case, in the format of expected_dram.txt

@@ -39,6 +39,7 @@ class erf_job;
   bit [63:0] exp_offs[$];
   bit exp_used[int];
   bit exp_optional[$];  // reads the engine may or may not issue after a step stops early
+  bit exp_late[$];  // reads that may still be out when the job ends, so their responses may be stale
   bit loose_reads;  // the model's read count of this job is a lower bound
   bit unknown_path;  // an earlier job left retry state or read disturb other than the model's
   bit check_desc;
@@ -50,6 +51,9 @@ class erf_job;
   // the model's decoder activity for the statistics counters, exp_decodes -1 when unknown
   int exp_decodes = -1;
   int exp_iterations;
+  // how many more decodes and iterations the engine may run, where reads and decodes race
+  int exp_decodes_extra;
+  int exp_iterations_extra;
   int exp_early;
   int exp_stalls_min;
   int exp_stalls_max;

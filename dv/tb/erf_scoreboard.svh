@@ -101,10 +101,12 @@ class erf_scoreboard;
   // has ended or been stopped is stale and dropped without a cause. Every other response counts by its class.
   //
   // A job whose step may stop early can have responses of that step still in flight, which are then stale. So can a
-  // job past its deadline that has not completed. Such responses count either way.
+  // job past its deadline that has not completed, and a read that the model says may be out when its job ends. Such
+  // responses count either way.
   function void response_done(erf_read read, bit current);
     int class_word;
     bit [5:0] cause;
+    bit either;
     if (!current || read.epoch < 0) begin
       stat[7]++;
       stat[15]++;
@@ -123,8 +125,10 @@ class erf_scoreboard;
       default: class_word = 6;
     endcase
     cause = class_word == 3 ? 6'd0 : 6'(1 << (class_word - 3));
-    if (read.job != null && (read.job.loose_reads || read.job.accept_cycle >= 0 && read.job.deadline() != 0 &&
-                             ctl.cycle >= read.job.accept_cycle + longint'(read.job.deadline()))) begin
+    either = read.job != null && (read.job.loose_reads || read.late || read.job.accept_cycle >= 0 &&
+                                  read.job.deadline() != 0 &&
+                                  ctl.cycle >= read.job.accept_cycle + longint'(read.job.deadline()));
+    if (either) begin
       stat_slack[class_word]++;
       either_dropped++;
       maybe_causes |= cause;
@@ -163,9 +167,9 @@ class erf_scoreboard;
     end
     // a stopped job ran a prefix of the model's decodes
     if (outcome == 3'd5 || outcome == 3'd6) begin
-      stat_slack[8] += job.exp_decodes;
-      stat_slack[9] += job.exp_decodes;
-      stat_slack[10] += job.exp_iterations;
+      stat_slack[8] += job.exp_decodes + job.exp_decodes_extra;
+      stat_slack[9] += job.exp_decodes + job.exp_decodes_extra;
+      stat_slack[10] += job.exp_iterations + job.exp_iterations_extra;
       stat_slack[12] += job.exp_early;
       stalls_max += job.exp_stalls_max;
       return;
@@ -173,6 +177,9 @@ class erf_scoreboard;
     stat[8] += job.exp_decodes;
     stat[9] += job.exp_decodes;
     stat[10] += job.exp_iterations;
+    stat_slack[8] += job.exp_decodes_extra;
+    stat_slack[9] += job.exp_decodes_extra;
+    stat_slack[10] += job.exp_iterations_extra;
     stat[12] += job.exp_early;
     stalls_min += job.exp_stalls_min;
     stalls_max += job.exp_stalls_max;
@@ -272,8 +279,13 @@ class erf_scoreboard;
             && read.offs_beat[63:6] == job.exp_offs[k][63:6])
           found = k;
       end
-      if (found >= 0) job.exp_used[found] = 1;
-      else
+      if (found >= 0) begin
+        job.exp_used[found] = 1;
+        foreach (job.exp_addr[k])
+          if (k < job.exp_late.size() && job.exp_late[k] && read.addr_beat[63:6] == job.exp_addr[k][63:6]
+              && read.offs_beat[63:6] == job.exp_offs[k][63:6])
+            read.late = 1;
+      end else
         erf_log::error($sformatf(
                        "job 0x%04h read %0d is not among the model's %0d reads: %s",
                        job.tag,

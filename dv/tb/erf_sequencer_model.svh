@@ -32,6 +32,7 @@ class erf_read;
   erf_job           job;
   int               job_read;  // 1-based ordinal within its job
   bit               member;  // a stripe member read of a rebuild
+  bit               late;  // the model says the job may end with this read out
 
   function erf_page_key key();
     return erf_nand_model::page_key(chan, die, plane, block, wl);

@@ -7,7 +7,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
-from erf_model import cases, code, decoder, flow  # noqa: E402
+from erf_model import cases, code  # noqa: E402
 
 # The decoder's pipeline depth is not visible at the ports, so stalls are given as a range over these depths.
 DEPTHS = range(4, 17)
@@ -26,48 +26,24 @@ def main():
     shipped = code.build(z)
     stalls = {depth: code.scoreboard_stalls(shipped, depth=depth, iterations=30) for depth in DEPTHS}
 
-    results = []
-    rows = []
-    original_decode = decoder.decode
-    original_run_job = flow.Engine.run_job
-    original_bad = flow.Engine._bad
-
-    def counted_decode(*positional, **named):
-        result = original_decode(*positional, **named)
-        results.append(result)
-        return result
-
-    # run_job calls _bad itself for a job that fails its checks, and that job still has one row
-    inside_job = [False]
-
-    def counted_run_job(engine, beats):
-        start = len(results)
-        inside_job[0] = True
-        try:
-            outcome = original_run_job(engine, beats)
-        finally:
-            inside_job[0] = False
-        rows.append(results[start:])
-        return outcome
-
-    def counted_bad(engine, beat0, reason):
-        if not inside_job[0]:
-            rows.append([])
-        return original_bad(engine, beat0, reason)
-
-    decoder.decode = counted_decode
-    flow.Engine.run_job = counted_run_job
-    flow.Engine._bad = counted_bad
     _, _, _, _, completions = cases.simulate(cases.expand(case), os.path.basename(args.out))
-    if len(rows) != len(completions):
-        sys.exit(f"{len(rows)} decode rows for {len(completions)} completions")
 
+    def figures(decodes):
+        stall_totals = [sum(sum(stalls[depth][:result.iterations]) for result in decodes) for depth in DEPTHS]
+        return (len(decodes), sum(result.iterations for result in decodes),
+                sum(result.escalated for result in decodes), min(stall_totals), max(stall_totals))
+
+    # A part of a job whose decodes race (a rebuild) lists its alternatives, and the row gives the least of each
+    # figure, the most stalls, and how many more decodes and iterations the engine may run.
     lines = []
-    for index, decodes in enumerate(rows):
-        iterations = sum(result.iterations for result in decodes)
-        early = sum(result.escalated for result in decodes)
-        totals = [sum(sum(stalls[depth][:result.iterations]) for result in decodes) for depth in DEPTHS]
-        lines.append(f"{index} {len(decodes)} {iterations} {early} {min(totals)} {max(totals)}")
+    for index, result in enumerate(completions):
+        low, high = [0, 0, 0, 0, 0], [0, 0, 0, 0, 0]
+        for item in result.decodes:
+            options = [figures(decodes) for decodes in item] if isinstance(item, list) else [figures([item])]
+            for k in range(5):
+                low[k] += min(option[k] for option in options)
+                high[k] += max(option[k] for option in options)
+        lines.append(f"{index} {low[0]} {low[1]} {low[2]} {low[3]} {high[4]} {high[0] - low[0]} {high[1] - low[1]}")
     with open(os.path.join(args.out, "decodes.txt"), "w") as handle:
         handle.writelines(line + "\n" for line in lines)
 

@@ -305,12 +305,14 @@ MULTI_READ_OPCODES = (regs.OPCODES["soft"], regs.OPCODES["sweep"], regs.OPCODES[
 
 
 def midstep_faults(case, seed, name, share=0.4):
-    """The case with a short, long or fail-status response added midway through a soft read, a sweep or a stripe
-    member pair, in about share of the jobs that have no fault yet.
+    """The case with a short, long or fail-status response added midway through a soft read, a sweep or the member
+    reads of a rebuild, in about share of the jobs that have no fault yet.
 
     The reads a step issues after an abnormal response depend on timing, so the model lists them as optional and its
-    read count is the least the engine can issue. Such a fault is placed only before the job's first optional read,
-    so the read it hits is the same in the engine and the model, and one fault per job is the most. A job whose reads
+    read count is the least the engine can issue. Such a fault is placed only before the job's first optional read
+    and before the first read whose place in the issue order may vary (in a rebuild, the members after the first
+    pair once a member has failed), so the read it hits is the same in the engine and the model, and one fault per
+    job is the most. A job whose reads
     could then pass its budget would have a timing-dependent outcome, so its fault is taken out again. Dies with read
     disturb get no such fault, because their later reads depend on how many reads came before.
     """
@@ -324,7 +326,7 @@ def midstep_faults(case, seed, name, share=0.4):
         if number in faulted or (job["channel"], job["die"]) in disturbed or rng.random() >= share:
             continue
         result = results[number]
-        first_optional = min(result.optional, default=len(result.reads))
+        first_optional = min(result.optional | result.unordered, default=len(result.reads))
         candidates = [k for k in range(first_optional) if result.opcodes[k] in MULTI_READ_OPCODES]
         midway = [k for k in candidates if k > 0 and result.opcodes[k - 1] == result.opcodes[k]]
         pool = midway or candidates
@@ -387,7 +389,7 @@ def run(case, out_dir, name="case"):
         completions += [f"{beat:016x}" for beat in result.completion.beats()]
         masks += [f"{mask:016x}" for mask in result.completion.compare_masks()]
         reads += [f"{index} {address:016x} {offsets:016x}" + (" optional" if number in result.optional else "")
-                  for number, (address, offsets) in enumerate(result.reads)]
+                  + (" late" if number in result.late else "") for number, (address, offsets) in enumerate(result.reads)]
         if result.dram is not None:
             address, page = result.dram
             pages.append(f"page {index} {address:012x}")

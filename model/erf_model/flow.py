@@ -1,11 +1,12 @@
 """Flow model: jobs, steps, reads, decodes and completion records."""
 
+from collections import Counter
 from dataclasses import dataclass, field
 
 import numpy as np
 
 from . import code as code_module
-from . import calib, crc, decoder, nand, regs
+from . import calib, crc, decoder, nand, rebuild, regs
 
 OUTCOME = {"corrected": 0, "rebuilt": 1, "erased": 2, "uncorrectable": 3, "bad_job": 4, "timeout": 5,
            "aborted": 6, "dram_error": 7}
@@ -163,8 +164,9 @@ class DieArray:
                 self.blocks[address] = nand.build_block(z, nand.BlockParams.from_dict(block), address,
                                                         nand.parity_codewords(sources))
 
-    def sense(self, read):
-        """Response class and bits of one read: 'good' with bits, or 'fail'."""
+    def sense(self, read, count=True, earlier=0):
+        """Response class and bits of one read: 'good' with bits, or 'fail'. With count clear the read leaves the
+        block's read counter alone, and earlier reads of the block not yet counted add to it."""
         key = (read["channel"], read["die"])
         die = self.dies.get(key, {"dead": None, "disturb_reads": 0, "disturb_step": 0})
         if die["dead"] == "fail":
@@ -176,14 +178,21 @@ class DieArray:
         block = self.blocks.get(address)
         if block is None or read["wordline"] >= block.images.shape[0]:
             return "fail", None
-        before = self.counters.get(address, 0)
-        self.counters[address] = before + 1
+        before = self.counters.get(address, 0) + earlier
+        if count:
+            self.counters[address] = before + 1
         if read["kind"] == 0 and read["page_type"] > 2 or read["kind"] == 1 and not 1 <= read["level"] <= 7:
             return "fail", None
         voltage = nand.disturbed(block.images[read["wordline"]], before, die["disturb_reads"], die["disturb_step"])
         if read["kind"] == 1:
             return "good", nand.level_sense(voltage, read["level"], read["offsets"][0])
         return "good", nand.page_read(voltage, read["page_type"], read["offsets"])
+
+    def count(self, read, reads):
+        """Adds reads to the read counter of the block that read addresses."""
+        address = (read["channel"], read["die"], read["plane"], read["block"])
+        if address in self.blocks and self.dies.get((read["channel"], read["die"]), {}).get("dead") is None:
+            self.counters[address] = self.counters.get(address, 0) + reads
 
     def expected_page(self, job):
         address = (job["channel"], job["die"], job["plane"], job["block"])
@@ -203,6 +212,9 @@ class JobResult:
     dram: tuple = None
     optional: set = field(default_factory=set)  # indices of reads the engine may or may not issue
     opcodes: list = field(default_factory=list)  # opcode of the step that issues each read
+    unordered: set = field(default_factory=set)  # indices of reads whose place in the issue order may vary
+    late: set = field(default_factory=set)  # indices of reads that may still be out when the job ends
+    decodes: list = field(default_factory=list)  # decode results, or a list of alternatives for a part that races
 
 
 def log_bin(value):
@@ -303,7 +315,8 @@ class Engine:
             steps=state.steps, weight=state.first_weight or 0, c01=state.c01, c10=state.c10,
             offsets=list(state.offsets), last_step=state.last_step, decodes=state.decodes,
             trace=list(reversed(state.trace)), loose=tuple(sorted(state.loose)))
-        return JobResult(completion, state.descriptors, state.dram, set(state.optional), list(state.opcodes))
+        return JobResult(completion, state.descriptors, state.dram, set(state.optional), list(state.opcodes),
+                         set(state.unordered), set(state.late), list(state.decode_log))
 
     def _program(self, job, state):
         handlers = {regs.OPCODES["hard"]: self._hard, regs.OPCODES["soft"]: self._soft,
@@ -561,50 +574,62 @@ class Engine:
         state.last_step = step
         state.buffer = None
 
-        # The first two members are read together, and later reads follow as landing buffers come free. The walk order
-        # and the member decodes are the same in any such order, so pairs stand in for it. A re-read follows the
-        # failure it answers, and a member lost for good ends the job after the decode that is already running.
-        accumulator = np.zeros(144 * self.z, dtype=np.uint8)
-        first_decode = state.first_weight is None
-        for start in range(0, len(survivors), 2):
-            pair = survivors[start:start + 2]
-            responses = [self._member_read(job, state, member) for member in pair]
-            weights = []
-            for member, response in zip(pair, responses):
-                for attempt in range(2):
-                    if attempt:
-                        if job["budget"] - state.reads < 1:
-                            break
-                        response = self._member_read(job, state, member)
-                    word = self._member_decode(job, state, fields, member, response, weights)
-                    if word is not None:
-                        accumulator ^= word
-                        break
-                else:
-                    word = None
-                if word is None:
-                    state.trace.append((step, RESULT["member_fail"]))
-                    if self.loose_stops:
-                        # Before the job ends, the partner may have failed as well and had its re-read issued, and a
-                        # landing buffer that a good member left may have taken a member of the next pair.
-                        later = ([pair[1]] if len(pair) > 1 and member == pair[0] else []) + survivors[start + 2:]
-                        for other in later[:max(0, job["budget"] - state.reads)]:
-                            state.optional.add(len(state.descriptors))
-                            self._describe(job, state, self._member_request(job, other))
-                        state.loose.add("reads")
-                    if first_decode and start == 0 and len(set(weights)) > 1:
-                        state.loose.add("weight")
-                    if len(pair) > 1:
-                        # the decode that ran last, and whether the partner's decode ran at all, depend on arrival
-                        state.loose.update(("iterations", "c01", "c10", "decodes"))
-                    if start > 0 and len(pair) > 1:
-                        # after the first two, the partner is read only if its landing buffer came free in time
-                        state.loose.add("reads")
-                    return "uncorrectable", "raid_member"
-            if first_decode and start == 0 and len(set(weights)) > 1:
-                # the job's first decode is whichever member of the first pair the decoder takes first
-                state.loose.add("weight")
+        # Every order of member reads and decodes that the rebuild rules allow is walked, since reads and decodes
+        # race. The reads that some order leaves out are optional, and record fields that differ are loose.
+        walk, decoded = self._walk(job, state, fields, survivors)
+        if len({path.lost for path in walk.paths}) > 1:
+            raise ValueError(f"job {job['tag']:#06x}: whether the rebuild loses a member depends on timing")
+        paths = sorted(walk.paths, key=lambda path: (len(path.reads), path.reads, path.first_decode or (), path.decodes))
+        reference = paths[0]
+        counts = [Counter(member for member, _ in path.reads) for path in paths]
+        required = {m: min(count[m] for count in counts) for m in range(len(survivors))}
+        most = {m: max(count[m] for count in counts) for m in range(len(survivors))}
+        late = {member for path in paths for member, _ in path.late}
+        listed = Counter()
+        order = [member for member, _ in walk.prefix]
+        order += sorted((Counter(required) - Counter(order)).elements())
+        order += sorted((Counter(most) - Counter(required)).elements())
+        for position, member in enumerate(order):
+            if listed[member] >= required[member]:
+                state.optional.add(len(state.descriptors))
+            if position >= len(walk.prefix):
+                state.unordered.add(len(state.descriptors))
+            if member in late:
+                state.late.add(len(state.descriptors))
+            listed[member] += 1
+            self._describe(job, state, self._member_request(job, survivors[member]))
+        self.read_number += sum(required.values())
+        self._count_member_reads(job, survivors, required)
+        state.reads += len(reference.reads)
+        if len({len(path.reads) for path in paths}) > 1:
+            state.loose.add("reads")
 
+        # decoder activity of the member decodes
+        state.decode_log.append([[decoded[key] for key in sorted(path.decodes)] for path in paths])
+        if len({len(path.decodes) for path in paths}) > 1:
+            state.loose.add("decodes")
+        state.decodes += len(reference.decodes)
+        lasts = {(r.iterations, r.c01, r.c10) for r in (decoded.get(p.last_decode) for p in paths) if r is not None}
+        if reference.lost and (len(lasts) > 1 or lasts and any(path.last_decode is None for path in paths)):
+            # a rebuilt page's own decode comes last and is the same on every path
+            state.loose.update(("iterations", "c01", "c10"))
+        if reference.last_decode is not None:
+            last = decoded[reference.last_decode]
+            state.iterations, state.c01, state.c10 = last.iterations, last.c01, last.c10
+        if state.first_weight is None:
+            weights = {decoded[path.first_decode].first_weight if path.first_decode else None for path in paths}
+            if len(weights) > 1:
+                state.loose.add("weight")
+            if reference.first_decode is not None:
+                state.first_weight = decoded[reference.first_decode].first_weight
+
+        if reference.lost:
+            state.trace.append((step, RESULT["member_fail"]))
+            return "uncorrectable", "raid_member"
+        accumulator = np.zeros(144 * self.z, dtype=np.uint8)
+        for member in range(len(survivors)):
+            word = decoded[(member, 2)] if (member, 2) in reference.decodes else decoded[(member, 1)]
+            accumulator ^= word.decisions.astype(np.uint8)
         result = self._run_decode(state, self.regs.llr[RAID_TABLE], accumulator.astype(np.int64), None, 1,
                                   fields["iter"], None)
         if result.converged:
@@ -619,6 +644,49 @@ class Engine:
         # the rebuilt page was not read from the job's die, so its corrections say nothing about the offsets
         return fields["fail"]
 
+    def _walk(self, job, state, fields, survivors):
+        """The rebuild's orders, and the decodes of the member reads that any of them takes.
+
+        A fault hits the read at its position among the job's reads, as the testbench places it, so which member it
+        hits may depend on the order. Fault numbers past the job's required reads belong to the next job, so the walk
+        is repeated until the required count no longer moves.
+        """
+        base = self.read_number
+        sensed, decoded = {}, {}
+
+        def classify(member, attempt, position, limit):
+            number = base + position
+            kind = self.faults.get(number, "good") if position < limit else "good"
+            if (member, attempt) not in sensed:
+                # members sit on dies of their own, so a member's second read follows its first on its block
+                sensed[member, attempt] = self.dies.sense(self._member_read_request(job, survivors[member]),
+                                                          count=False, earlier=attempt - 1)
+            natural, bits = sensed[member, attempt]
+            if kind == "good":
+                kind = natural
+            if kind != "good" or self._classify(bits) is not None:
+                return rebuild.READ_FAIL, None
+            return "good", bits
+
+        limit = len(survivors) * 2
+        for _ in range(4):
+            def outcome(member, attempt, position, limit=limit):
+                kind, bits = classify(member, attempt, position, limit)
+                if kind == rebuild.READ_FAIL:
+                    return rebuild.READ_FAIL
+                key = (member, attempt)
+                if key not in decoded:
+                    decoded[key] = self._member_decode(fields, survivors[member], bits)
+                return rebuild.FOLD if decoded[key].folded else rebuild.DECODE_FAIL
+
+            walk = rebuild.explore(len(survivors), job["budget"] - state.reads, outcome)
+            counts = [Counter(member for member, _ in path.reads) for path in walk.paths]
+            required = sum(min(count[m] for count in counts) for m in range(len(survivors)))
+            if required == limit or not any(base + required <= number < base + limit for number in self.faults):
+                return walk, decoded
+            limit = required
+        raise ValueError(f"job {job['tag']:#06x}: the faults of the rebuild do not settle on its reads")
+
     def _member_request(self, job, member):
         channel, die, _ = member
         offsets = [0, 0, 0, 0]
@@ -627,25 +695,23 @@ class Engine:
             offsets = regs.unpack_offsets(int(self.regs.retry[index]))
         return {"kind": 0, "level": 0, "wordline": job["wordline"], "offsets": offsets, "channel": channel, "die": die}
 
-    def _member_read(self, job, state, member):
-        kind, bits = self._read(job, state, self._member_request(job, member))
-        if kind != "good" or self._classify(bits) is not None:
-            return None
-        return bits
+    def _member_read_request(self, job, member):
+        request = self._member_request(job, member)
+        request.update({k: job[k] for k in ("plane", "page_type", "block")})
+        return request
 
-    def _member_decode(self, job, state, fields, member, bits, weights):
-        """Corrected codeword of a member that counts, or None when the member fails."""
-        if bits is None:
-            return None
-        result = self._run_decode(state, self.regs.llr[HARD_TABLE], bits.astype(np.int64), None, 1, fields["iter"],
-                                  None)
-        weights.append(result.first_weight)
-        if not result.converged:
-            return None
+    def _count_member_reads(self, job, survivors, required):
+        for member, reads in required.items():
+            self.dies.count(self._member_read_request(job, survivors[member]), reads)
+
+    def _member_decode(self, fields, member, bits):
+        """A member's decode, with folded set when the member counts."""
+        result = decoder.decode(self.code(), self.regs.llr[HARD_TABLE], bits.astype(np.int64), None, reads=1,
+                                limit=fields["iter"], early_limit=None,
+                                **decoder.register_arithmetic(self.regs["DEC_OFFSET"]))
         parity = member[2]
-        if not parity and not crc.good(crc.page_from_bits(result.decisions[:128 * self.z])):
-            return None
-        return result.decisions.astype(np.uint8)
+        result.folded = result.converged and (parity or crc.good(crc.page_from_bits(result.decisions[:128 * self.z])))
+        return result
 
     # decoding
 
@@ -653,6 +719,7 @@ class Engine:
         result = decoder.decode(self.code(), table, classes, defect, reads=reads, limit=limit,
                                 early_limit=early_limit, **decoder.register_arithmetic(self.regs["DEC_OFFSET"]))
         state.decodes += 1
+        state.decode_log.append(result)
         state.iterations = result.iterations
         state.c01, state.c10 = result.c01, result.c10
         if state.first_weight is None:
@@ -686,6 +753,7 @@ class Engine:
                                 limit=fields["iter"], early_limit=self.regs["SYND_LIMIT"] if first else None,
                                 **decoder.register_arithmetic(self.regs["DEC_OFFSET"]))
         state.decodes += 1
+        state.decode_log.append(result)
         state.iterations = result.iterations
         state.c01, state.c10 = result.c01, result.c10
         held.tally_cells, held.tally_ones, held.tally_neighbor = result.tally_cells, result.tally_ones, neighbor
@@ -746,3 +814,6 @@ class _Context:
     optional: set = field(default_factory=set)
     opcodes: list = field(default_factory=list)
     opcode: int = 0
+    unordered: set = field(default_factory=set)
+    late: set = field(default_factory=set)
+    decode_log: list = field(default_factory=list)

@@ -3,7 +3,7 @@ import unittest
 
 import numpy as np
 
-from erf_model import cases, crc, decoder, flow, nand, regs
+from erf_model import cases, crc, decoder, flow, nand, rebuild, regs
 
 from .engine_cases import reads_of, run, trace_names
 
@@ -183,13 +183,11 @@ class MemberFailures(unittest.TestCase):
                                                                    flow.REASON["budget"], 1, 1))
         self.assertEqual(trace_names(c), [(0, "fail_status"), (1, "budget")])
 
-    def test_failure_in_a_pair_leaves_order_dependent_fields_loose(self):
+    def test_failure_in_the_first_pair_waits_for_the_partner_decode(self):
+        # the re-read waits for the partner's read, so the partner's decode is always posted before the loss
         c = self.run_faults({1: "fail", 3: "fail"})
-        self.assertEqual(c.reason, flow.REASON["raid_member"])
-        self.assertEqual(set(c.loose), {"iterations", "c01", "c10", "decodes"})
-        masks = c.compare_masks()
-        self.assertEqual(masks[1], 0xFFFFFFFF)
-        self.assertEqual(masks[2] >> 40 & 0xFF, 0)
+        self.assertEqual((c.reason, c.reads, c.decodes), (flow.REASON["raid_member"], 4, 1))
+        self.assertEqual(c.loose, ())
 
     def test_dead_member_die(self):
         description = stripe_case([raid_job()], members=self.MEMBERS, parity=1,
@@ -197,6 +195,48 @@ class MemberFailures(unittest.TestCase):
         (result,), _ = run(description)
         self.assertEqual(result.completion.reason, flow.REASON["raid_member"])
         self.assertEqual(result.completion.decodes, 2)
+
+
+class WalkOrders(unittest.TestCase):
+    """Reads and decodes that the rebuild rules allow, four survivors in walk order 0 to 3."""
+
+    @staticmethod
+    def walk(dead=None, failing=(), budget=60):
+        def outcome(member, attempt, position):
+            if member == dead:
+                return rebuild.READ_FAIL
+            return rebuild.DECODE_FAIL if (member, attempt) in failing else rebuild.FOLD
+        return rebuild.explore(4, budget, outcome)
+
+    @staticmethod
+    def members(path):
+        return sorted(member for member, _ in path.reads)
+
+    def test_clean_walk_reads_in_walk_order(self):
+        walk = self.walk()
+        self.assertEqual(walk.prefix, ((0, 1), (1, 1), (2, 1), (3, 1)))
+        self.assertEqual({path.first_decode for path in walk.paths}, {(0, 1), (1, 1)})
+        self.assertTrue(all(not path.lost and path.last_decode == (3, 1) for path in walk.paths))
+
+    def test_dead_member_stops_the_walk(self):
+        # member 2 fails at its read, is read again before member 3, and no new member goes out on its second try
+        walk = self.walk(dead=2)
+        self.assertEqual({tuple(self.members(path)) for path in walk.paths}, {(0, 1, 2, 2)})
+        self.assertTrue(all(path.lost and len(path.decodes) == 2 for path in walk.paths))
+
+    def test_second_decode_failure_comes_after_the_next_member(self):
+        walk = self.walk(failing={(2, 1), (2, 2)})
+        self.assertEqual({tuple(self.members(path)) for path in walk.paths}, {(0, 1, 2, 2, 3)})
+
+    def test_reread_position_varies(self):
+        walk = self.walk(failing={(1, 1)})
+        self.assertEqual(walk.prefix, ((0, 1), (1, 1)))
+        self.assertEqual({tuple(self.members(path)) for path in walk.paths}, {(0, 1, 1, 2, 3)})
+
+    def test_budget_loss_may_leave_a_read_out(self):
+        walk = self.walk(failing={(1, 1)}, budget=4)
+        self.assertEqual({tuple(self.members(path)) for path in walk.paths}, {(0, 1, 1), (0, 1, 1, 2)})
+        self.assertIn(frozenset({(2, 1)}), {path.late for path in walk.paths})
 
 
 class StepChecks(unittest.TestCase):
