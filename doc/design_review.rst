@@ -44,7 +44,7 @@ and where it stands. The tests run in ``make test``.
      - Every command, event and tag carries the context's generation. Every early exit increments it, stale work is dropped,
        and the commit point is the first cycle of the write address.
      - ``top_dr4_abort_phases``, ``top_dr4_deadline_phases``, ``top_dr8_soft_faults`` (fail status midway through a soft read), ``top_abort_mid_packet``,
-       ``top_random_carried_5`` and ``top_random_carried_6`` (faults midway through soft reads, sweeps and member pairs
+       ``top_random_carried_5`` and ``top_random_carried_6`` (faults midway through soft reads, sweeps and rebuilds
        among random aborts and deadlines, each outcome checked against the phase of the stop)
      - passes
    * - DR-5

@@ -53,12 +53,6 @@ Failing checks
 
    * - check
      - reason
-   * - Statistics of ``top_random_carried_6`` in the coverage build
-     - Fails in Verilator (``make coverage``), passes in the project's simulator. Verilator's timing draw for seed 6
-       (ready 91 % on completions, 47 % on descriptors, 51 % and 97 % on write address and data, latency 116 to 960)
-       ends with ``STAT_RESP_GOOD`` at 45 where the testbench counted 46 good responses. Whether the testbench misses a
-       response that the engine may drop as stale or the engine drops one it must count is not yet known. The test is
-       in ``KNOWN_FAILING``, so neither ``make test`` nor ``make coverage`` counts it.
    * - Progress proof of the event selection (``make formal-flow_select``)
      - Undecided: PDR stopped at its 15-minute limit, and BMC stalled at depth 100. It stays out of ``make formal``
        (``FORMAL_OPEN``). Progress is checked in simulation by ``erf_flow_progress_checker`` and by the sequencer
@@ -85,14 +79,19 @@ Test and model weaknesses
        where every order issues it. So the member reads of a rebuild that loses a member are a range, and its read
        count, decode count and last-decode fields are compared only where every order gives the same value.
    * - Random top-level test
-     - Faults midway through soft reads, sweeps and member pairs, retry state and read disturb are only in the two
-       carried cases. There the read count of a job with such a fault is a lower bound, at most one fault per job
-       can be placed, and dies with read disturb get none. A job that shares retry state or a disturbed block with an
-       earlier job that was lost, stopped or refused its page is checked off the model's path, for its outcome class,
-       budget and page CRC only (4 to 15 of 48 jobs in the runs of this release). In the statistics, the response
-       counters of jobs with a loose read count or past their deadline are ranges, and so are the decoder counters of
-       stopped jobs and of jobs off the path. The four-cycle margin by which a commit point may follow a stop is
-       checked, like the completion bound under random readiness, in the random tests only.
+     - Faults midway through soft reads of 3, 5 and 7 reads, sweeps and rebuild member reads, and retry state and read
+       disturb, are in the two carried cases only. A job there gets at most one such fault, dies with read disturb get
+       none, and a rebuild's fault falls before its first read whose place in the issue order may vary. The read count
+       of a job with such a fault is a lower bound. A job that shares retry state or a disturbed block with an earlier
+       job that was lost, stopped or refused its page is checked off the model's path, for its outcome class, budget
+       and page CRC only (5 or 6 of 48 jobs in the last runs of the two tests). ``ERR_CAUSE`` and every statistics
+       counter are compared at the end of each random case. Ranges stand in for exact counts where the engine may drop a
+       response as stale or count it: responses of jobs with a loose read count or past their deadline, of reads that
+       were out when a short, long or fail-status response of their job ended, and of member reads that the model
+       finds may be out when a rebuild ends. The decoder counters are ranges for stopped jobs, jobs off the path and
+       rebuilds whose decodes race. The completion bound, grown by the cycles in which a ready held the engine back,
+       and the outcome a stopped job may have in its phase, with the four-cycle margin of a commit point, are checked
+       under random readiness in the random tests only.
    * - Decode backlog cover point
      - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
        excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one

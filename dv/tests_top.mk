@@ -123,7 +123,7 @@ $(eval $(call top_test,top_random_carried_6,$(call RANDOM_TRAFFIC,carried_6),6,C
 
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it.
-KNOWN_FAILING := top_random_carried_6
+KNOWN_FAILING :=
 
 # model output for every case, written once before any top-level run
 .PHONY: top-cases

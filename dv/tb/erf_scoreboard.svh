@@ -101,8 +101,9 @@ class erf_scoreboard;
   // has ended or been stopped is stale and dropped without a cause. Every other response counts by its class.
   //
   // A job whose step may stop early can have responses of that step still in flight, which are then stale. So can a
-  // job past its deadline that has not completed, and a read that the model says may be out when its job ends. Such
-  // responses count either way.
+  // job past its deadline that has not completed, a read that the model says may be out when its job ends, and a read
+  // that was out when a short, long or fail-status response of its job ended, since that response may have ended the
+  // step. Such responses count either way.
   function void response_done(erf_read read, bit current);
     int class_word;
     bit [5:0] cause;
@@ -125,9 +126,10 @@ class erf_scoreboard;
       default: class_word = 6;
     endcase
     cause = class_word == 3 ? 6'd0 : 6'(1 << (class_word - 3));
-    either = read.job != null && (read.job.loose_reads || read.late || read.job.accept_cycle >= 0 &&
-                                  read.job.deadline() != 0 &&
+    either = read.job != null && (read.job.loose_reads || read.late || read.issue_cycle <= read.job.abnormal_cycle ||
+                                  read.job.accept_cycle >= 0 && read.job.deadline() != 0 &&
                                   ctl.cycle >= read.job.accept_cycle + longint'(read.job.deadline()));
+    if (read.job != null && class_word != 3) read.job.abnormal_cycle = ctl.cycle;
     if (either) begin
       stat_slack[class_word]++;
       either_dropped++;
