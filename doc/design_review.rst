@@ -213,7 +213,8 @@ and where it stands. The tests run in ``make test``.
        buffer's member decode has returned, so the decode count does not depend on how the reads raced. The step
        checker's rule that no buffer is read while it waits for a decode is now kept per buffer.
      - ``top_dr9_raid_width4_time`` and ``top_dr9_raid_width31_time`` (rebuild time against the specification's
-       figure), every other rebuild test, ``top_raid_full_load``
+       figure), every other rebuild test, ``top_raid_full_load``, ``top_random_dead_members`` (member reads against
+       every order that the rebuild rules allow)
      - passes
    * - HD-1
      - high

@@ -310,11 +310,11 @@ def midstep_faults(case, seed, name, share=0.4):
 
     The reads a step issues after an abnormal response depend on timing, so the model lists them as optional and its
     read count is the least the engine can issue. Such a fault is placed only before the job's first optional read
-    and before the first read whose place in the issue order may vary (in a rebuild, the members after the first
-    pair once a member has failed), so the read it hits is the same in the engine and the model, and one fault per
-    job is the most. A job whose reads
-    could then pass its budget would have a timing-dependent outcome, so its fault is taken out again. Dies with read
-    disturb get no such fault, because their later reads depend on how many reads came before.
+    and before the first read whose place in the issue order may vary (in a rebuild that meets a failing member, the
+    reads after the first two may move), so the read it hits is the same in the engine and the model, and one fault
+    per job is the most. A job whose reads could then pass its budget would have a timing-dependent outcome, so its
+    fault is taken out again. Dies with read disturb get no such fault, because their later reads depend on how many
+    reads came before.
     """
     rng = np.random.default_rng(seed + 1000)
     case = dict(case, loose_stops=True, faults=list(case["faults"]), jobs=list(case["jobs"]))
