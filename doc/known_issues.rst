@@ -76,17 +76,27 @@ Test and model weaknesses
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
-       issue order, which the sequencer model does not give, so the cases avoid that range. A rebuild's other landing
-       buffer may read its next member while a failed member is read again, so the model cannot give the member read
-       count of a rebuild that meets a member failing twice. The model leaves that count out when the member comes after
-       the first two, and the hand-written cases place such a member last in the walk. A member that fails its decode
-       twice can even let the other buffer read a member that the model never reads, because the other buffer may walk
-       on while the member waits for its first decode. No case has one.
+       issue order, which the sequencer model does not give, so the directed cases avoid that range. Cases with
+       ``loose_stops`` (the carried random cases) get a lower bound instead. The reads after the stop are listed as
+       optional, and the record's read count is not compared, only that every required read was issued, no other, and
+       as many as the descriptors seen. A rebuild is modelled apart from this. The model walks every order of member
+       reads and decodes that the rebuild rules of the specification allow and lists a member read as required only
+       where every order issues it. So the member reads of a rebuild that loses a member are a range, and its read
+       count, decode count and last-decode fields are compared only where every order gives the same value.
    * - Random top-level test
-     - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
-       test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the
-       completion and write-data readies are both drawn at 100 %. Jobs that were aborted, given a short deadline or a
-       DRAM error page may end stopped or with the DRAM error in place of the model's outcome.
+     - Faults midway through soft reads of 3, 5 and 7 reads, sweeps and rebuild member reads, and retry state and read
+       disturb, are in the two carried cases only. A job there gets at most one such fault, dies with read disturb get
+       none, and a rebuild's fault falls before its first read whose place in the issue order may vary. The read count
+       of a job with such a fault is a lower bound. A job that shares retry state or a disturbed block with an earlier
+       job that was lost, stopped or refused its page is checked off the model's path, for its outcome class, budget
+       and page CRC only (5 or 6 of 48 jobs in the last runs of the two tests). ``ERR_CAUSE`` and every statistics
+       counter are compared at the end of each random case. Ranges stand in for exact counts where the engine may drop a
+       response as stale or count it: responses of jobs with a loose read count or past their deadline, of reads that
+       were out when a short, long or fail-status response of their job ended, and of member reads that the model
+       finds may be out when a rebuild ends. The decoder counters are ranges for stopped jobs, jobs off the path and
+       rebuilds whose decodes race. The completion bound, grown by the cycles in which a ready held the engine back,
+       and the outcome a stopped job may have in its phase, with the four-cycle margin of a commit point, are checked
+       under random readiness in the random tests only.
    * - Decode backlog cover point
      - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
        excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one
