@@ -8,3 +8,5 @@ dv/sva/erf_hd_in_checker.sv
 dv/sva/erf_hd_frames_checker.sv
 dv/sva/erf_hd_core_checker.sv
 dv/sva/erf_hd_out_checker.sv
+dv/sva/erf_hd_commit_checker.sv
+dv/sva/erf_hd_order_checker.sv
