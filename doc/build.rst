@@ -419,6 +419,17 @@ every task ends in PASS, so a time-out or an undecided induction fails.
        it was filled in, the fill, core and output ports reach the buffer of the frame in their role, and the core
        starts only on the frame entering decode
      - PDR, unbounded
+   * - ``erf_hd_order``
+     - the whole hard decoder at CIRC 64, arrays, tables, registers and datapaths left out
+     - every output packet carries the tag of the input packet of the same number since reset, so between resets no
+       packet is lost, duplicated, invented or reordered, and each unit on the way holds one packet at most
+     - k-induction, depth 10
+   * - ``erf_hd_commit``
+     - ``erf_hd_core`` at CIRC 64, datapath left out
+     - once the control has seen the commit that left the syndrome zero, neither the commit strobe nor the decision
+       write fires and the syndrome stays zero until the next frame is loaded, and the frame reports the zero stop
+       with weight 0
+     - PDR, unbounded
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
 a quarantined tag with busy low, and never more reads of a channel than were issued on it. That the channel count
@@ -513,6 +524,69 @@ In the copy whose drain ignores a busy drain role, the drain handshake assertion
    * - drain role never released
      - drain count, drain buffer
 
+The hard decoder's order proof takes the whole block and cuts out what the tags never pass through. The registers,
+the column table, the frame buffer arrays, the popcounts, the core's select, flip, merge, syndrome and count stages and
+the output's difference counts are black boxes whose outputs take any value in any cycle. The arrival classes, the
+arrival weight and the CRC verdict are cut free as well. So settings may change at any time, a frame may skip the core
+or enter it, and the core may stop after any step. No assumption constrains a cut output, and the ports are free once
+the first reset is over, including later resets. The wrapper numbers packets at the ports from reset: an accepted beat
+with the first-beat flag starts one, and an output beat with ``TLAST`` ends one. It keeps the tag of each open packet
+by number and asserts that every output packet carries the tag of the input packet of its number and never leaves
+with no packet open. To make this inductive it also asserts where each open packet is held (the input's stage A,
+receive and closing slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO),
+that each of these holds one packet at most with the tag of its number, and how the output's credit count, CRC stages
+and last beats line up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in
+about half a minute. A reach task of 32 steps covers the input's three places held at once (step 5) and a closing
+packet behind full wait, decode and output roles (step 12). A packet leaves in 32 output beats, which the reach
+depth does not allow, so no cover reaches the output itself. ``erf_hd_order_checker`` asserts the same property in every block test, for every packet
+rather than by induction, and also that no more than seven packets are open.
+
+The zero-commit proof takes ``erf_hd_core`` with its select, flip and merge stages and its weight count as black
+boxes, so the flips, merged rows, new decisions, no-progress flag and final count are free. The control and the
+syndrome register with its zero test are kept, and the start, cap, schedule, table entries and read data are free
+inputs. One syndrome bit, chosen freely, stands for all. The decisions reach the frame buffers only through
+``core_wr_en``, which is the control's commit, and the frame buffer proof shows that the core's port writes only the
+buffer of the decode role and that the fill port never does. Together the two proofs say that a frame's decisions do
+not change between its zero-syndrome commit and its drain. A reach task covers a zero stop with its done (step 9) and
+the next load (step 10). ``erf_hd_commit_checker`` asserts the same in every core and block test, on the whole
+syndrome.
+
+Both proofs were run on copies of the repository with one fault planted each, and every copy failed its proof. Three
+of the four order faults failed only in the induction step, because no packet leaves within the 10 cycles of the base
+case. Two of those were shown to be real in block tests. The third is probably unreachable, so it shows only that the
+supporting assertions notice it. A failing run of ``erf_hd_commit`` ends as an error rather than a failure, because
+the conversion of PDR's trace stops on inputs of the cut datapath that it cannot name, so the failed assertion was read
+from the engine's log. ``make formal`` counts either end as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - proof result
+     - block test
+   * - ``hand_ready`` without the free wait role
+     - ``erf_hd_order`` fails at step 7 from reset, on the count of frames in the wait role
+     - not run
+   * - the output's status record taken at the drain handshake instead of the last read
+     - ``erf_hd_order`` fails in induction, on the tag of the record between the last read and the verdict
+     - ``hd_top_outcomes_streaming`` fails on the order checker's tag assertion
+   * - output credits one more than the FIFO depth
+     - ``erf_hd_order`` fails in induction, on the credit bound
+     - ``hd_top_random_backpressure`` fails on the output checker's full-FIFO push and the ``TLAST`` position
+   * - the closing slot overwritten by an ended packet while it waits
+     - ``erf_hd_order`` fails in induction, on the closing slot's count and tag
+     - survives ``hd_top_random``, ``hd_top_length``, ``hd_top_outcomes_streaming`` and ``hd_top_hd4_busy``, and is
+       probably unreachable, because the slot is only filled when the wait role is free
+   * - commit strobe without the stop squash
+     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - not run
+   * - control staying in the run state after a zero stop
+     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - not run
+   * - zero syndrome left out of the stop events
+     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - ``hd_core_c64`` fails on all three seeds, on the commit checker and the core checker
+
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
 PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
 ``erf_flow_contexts``, and replaces the step engine by its pipeline: an event picked in one cycle acts on its context
@@ -535,12 +609,13 @@ The decision stage of the flow engine has an equivalence proof of its own, ``dv/
 which takes the reference version from git at a named commit and proves the current stage equal to it on a miter. It
 stays outside ``make formal`` because it needs the repository's history.
 
-``make -j3 formal`` runs ten proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
+``make -j3 formal`` runs twelve proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
 machine. The times below come from single runs of four of the proofs on a shared machine under heavy load, with the time
 the solvers used beside the wall time. The rows of ``erf_obuf`` and ``erf_flow_seq`` come from later single runs, made
 after the second-grant and budget-cut checks were added, in which the solver time was not read. All ten proofs took
 2 minutes 2 seconds in one run of ``make -j2 formal`` on a shared machine, and the row of ``erf_hd_frames`` comes from
-that run.
+that run. The rows of ``erf_hd_order`` and ``erf_hd_commit`` come from one run of both on a shared machine, after
+they joined.
 
 .. list-table::
    :header-rows: 1
@@ -563,3 +638,9 @@ that run.
    * - ``erf_hd_frames``
      - 14 s
      - 11 s
+   * - ``erf_hd_order``
+     - 28 s, and 23 s for its reach task
+     - 44 s and 34 s
+   * - ``erf_hd_commit``
+     - 4 s, and 3 s for its reach task
+     - 7 s and 4 s
