@@ -6,7 +6,7 @@ reach
 circ64: mode prove
 circ64: depth 10
 reach: mode cover
-reach: depth 32
+reach: depth 48
 
 [engines]
 smtbmc yices
@@ -17,7 +17,8 @@ smtbmc yices
 # output's difference counts are black boxes whose outputs take any value in any cycle, and so are the arrival classes,
 # the arrival weight and the CRC verdict. No assumption constrains a cut output, and the ports are free after reset.
 # The induction passes at depth 10 and proves the properties for every depth. The reach task covers the input's three
-# places held at once and the wait, decode and output units each holding a packet behind a closing one.
+# places held at once, the wait, decode and output units each holding a packet behind a closing one, and a packet
+# leaving.
 read_slang -G CIRC=64 --blackboxed-module erf_hd_regs --blackboxed-module erf_hd_coltab --blackboxed-module erf_soft_popcount --blackboxed-module erf_hd_frames_store --blackboxed-module erf_hd_core_select --blackboxed-module erf_hd_core_flip --blackboxed-module erf_hd_core_merge --blackboxed-module erf_hd_core_synd --blackboxed-module erf_hd_core_count --blackboxed-module erf_hd_out_flips --top erf_hd_order_formal erf_fifo.v erf_ram_1r1w.v erf_ram_1r1w_tile.v erf_soft_popcount.v erf_crc32c.v erf_hd_core_select.v erf_hd_core_flip.v erf_hd_core_merge.v erf_hd_core_synd.v erf_hd_core_count.v erf_hd_core_ctrl.v erf_hd_core.v erf_hd_regs.v erf_hd_coltab.v erf_hd_in.v erf_hd_frames_store.v erf_hd_frames.v erf_hd_out_flips.v erf_hd_out.v erf_hd_top.v erf_hd_order_formal.sv
 prep -flatten -top erf_hd_order_formal
 cutpoint -blackbox -noscopeinfo
@@ -53,4 +54,5 @@ rtl/hd/erf_hd_frames.v
 rtl/hd/erf_hd_out_flips.v
 rtl/hd/erf_hd_out.v
 rtl/hd/erf_hd_top.v
+dv/formal/erf_hd_top_formal.svh
 dv/formal/erf_hd_order_formal.sv

@@ -23,53 +23,7 @@ module erf_hd_order_formal #(
   localparam int TAG_W = `ERF_HD_TAG_W;
   localparam int COUNT_W = 3;
 
-  // At most this many packets are open between their first input beat and their last output beat.
-  localparam logic [COUNT_W-1:0] MAX_OPEN = 3'd7;
-
-  logic [31:0] s_apb_prdata;
-  logic s_apb_pready;
-  logic s_apb_pslverr;
-  logic s_cw_tready;
-  logic m_cw_tvalid;
-  logic [`ERF_HD_BEAT_BITS-1:0] m_cw_tdata;
-  logic m_cw_tlast;
-  logic [`ERF_HD_REC_W:0] m_cw_tuser;
-  logic irq;
-
-  erf_hd_top #(
-      .CIRC(CIRC)
-  ) u_dut (
-      .clk          (clk),
-      .rst          (rst),
-      .s_apb_psel   (s_apb_psel),
-      .s_apb_penable(s_apb_penable),
-      .s_apb_pwrite (s_apb_pwrite),
-      .s_apb_paddr  (s_apb_paddr),
-      .s_apb_pwdata (s_apb_pwdata),
-      .s_apb_pstrb  (s_apb_pstrb),
-      .s_apb_pprot  (s_apb_pprot),
-      .s_apb_prdata (s_apb_prdata),
-      .s_apb_pready (s_apb_pready),
-      .s_apb_pslverr(s_apb_pslverr),
-      .s_cw_tvalid  (s_cw_tvalid),
-      .s_cw_tready  (s_cw_tready),
-      .s_cw_tdata   (s_cw_tdata),
-      .s_cw_tlast   (s_cw_tlast),
-      .s_cw_tuser   (s_cw_tuser),
-      .m_cw_tvalid  (m_cw_tvalid),
-      .m_cw_tready  (m_cw_tready),
-      .m_cw_tdata   (m_cw_tdata),
-      .m_cw_tlast   (m_cw_tlast),
-      .m_cw_tuser   (m_cw_tuser),
-      .irq          (irq)
-  );
-
-  // start in reset
-  logic init = 1'b1;
-  always @(posedge clk) init <= 1'b0;
-  always @* if (init) assume (rst);
-
-  wire live = !init && !rst;
+  `include "erf_hd_top_formal.svh"
 
   // An accepted beat with the first-beat flag starts an input packet, and an output beat with TLAST ends one.
   wire packet_in = s_cw_tvalid && s_cw_tready && s_cw_tuser[0];
@@ -270,11 +224,12 @@ module erf_hd_order_formal #(
   always @* if (!init && delay_valid[0]) assert (u_dut.u_out.u_crc.stage1_last_reg == delay_last[0]);
   always @* if (!init && delay_valid[1]) assert (u_dut.u_out.u_crc.stage2_last_reg == delay_last[1]);
 
-  // reach the input's three places held at once, and the units after it each holding a packet
+  // reach the input's three places held at once, the units after it each holding a packet, and a packet leaving
   always @* if (live) cover (first_waiting && u_dut.u_in.rx_valid_reg && u_dut.u_in.cl_valid_reg);
   always @*
     if (live)
       cover (u_dut.u_in.cl_valid_reg && u_dut.u_frames.wait_busy_reg && u_dut.u_frames.decode_busy_reg &&
       u_dut.u_out.active_reg);
+  always @* if (live) cover (packet_out);
 
 endmodule

@@ -10,3 +10,4 @@ dv/sva/erf_hd_core_checker.sv
 dv/sva/erf_hd_out_checker.sv
 dv/sva/erf_hd_commit_checker.sv
 dv/sva/erf_hd_order_checker.sv
+dv/sva/erf_hd_freeze_checker.sv
