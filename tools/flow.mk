@@ -324,7 +324,7 @@ coverage-report: $(COV_RUNS)
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_PROOFS := fifo flow_queue rr_arb flow_alloc read_issue obuf raid flow_seq rebuild_queue hd_frames hd_order \
-  hd_commit
+  hd_commit hd_freeze
 # Proofs that fail on a known issue or do not finish. Each keeps its own target, make formal-NAME, but stays out of
 # make formal.
 FORMAL_OPEN := flow_select
