@@ -430,6 +430,12 @@ every task ends in PASS, so a time-out or an undecided induction fails.
        write fires and the syndrome stays zero until the next frame is loaded, and the frame reports the zero stop
        with weight 0
      - PDR, unbounded
+   * - ``erf_hd_freeze``
+     - the whole hard decoder at CIRC 64, cut as for ``erf_hd_order`` and with the output unit and the core's syndrome
+       register left out too
+     - from the zero stop of a frame until the drain role releases its buffer, neither the core nor the input writes
+       that buffer
+     - PDR, unbounded
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
 a quarantined tag with busy low, and never more reads of a channel than were issued on it. That the channel count
@@ -536,25 +542,28 @@ with no packet open. To make this inductive it also asserts where each open pack
 receive and closing slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO),
 that each of these holds one packet at most with the tag of its number, and how the output's credit count, CRC stages
 and last beats line up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in
-about half a minute. A reach task of 32 steps covers the input's three places held at once (step 5) and a closing
-packet behind full wait, decode and output roles (step 12). A packet leaves in 32 output beats, which the reach
-depth does not allow, so no cover reaches the output itself. ``erf_hd_order_checker`` asserts the same property in every block test, for every packet
+under a minute. A reach task of 48 steps covers the input's three places held at once (step 5), a closing packet
+behind full wait, decode and output roles (step 12), and a packet leaving (step 44). ``erf_hd_order_checker`` asserts the same property in every block test, for every packet
 rather than by induction, and also that no more than seven packets are open.
 
 The zero-commit proof takes ``erf_hd_core`` with its select, flip and merge stages and its weight count as black
 boxes, so the flips, merged rows, new decisions, no-progress flag and final count are free. The control and the
 syndrome register with its zero test are kept, and the start, cap, schedule, table entries and read data are free
-inputs. One syndrome bit, chosen freely, stands for all. The decisions reach the frame buffers only through
-``core_wr_en``, which is the control's commit, and the frame buffer proof shows that the core's port writes only the
-buffer of the decode role and that the fill port never does. Together the two proofs say that a frame's decisions do
-not change between its zero-syndrome commit and its drain. A reach task covers a zero stop with its done (step 9) and
+inputs. One syndrome bit, chosen freely, stands for all. A reach task covers a zero stop with its done (step 9) and
 the next load (step 10). ``erf_hd_commit_checker`` asserts the same in every core and block test, on the whole
 syndrome.
 
-Both proofs were run on copies of the repository with one fault planted each, and every copy failed its proof. Three
-of the four order faults failed only in the induction step, because no packet leaves within the 10 cycles of the base
+The decisions of a frame live in its buffer, which the core writes through ``core_wr_en`` and the input through the
+fill port. ``erf_hd_freeze`` follows the buffer from the zero stop of its frame, as the core's control sees it, until
+the drain role releases it, and asserts that neither port writes it in between. It takes the whole block cut as for
+the order proof, with the output unit cut as well, so the drain handshake and the release come at any time, and with
+the syndrome register cut, so the control may see a zero stop after any step. The ports are free after reset. A reach
+task covers such a release (step 44). ``erf_hd_freeze_checker`` asserts the same in every block test.
+
+The three proofs were run on copies of the repository with one fault planted each. Every copy failed its proof but one
+of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet leaves within the 10 cycles of the base
 case. Two of those were shown to be real in block tests. The third is probably unreachable, so it shows only that the
-supporting assertions notice it. A failing run of ``erf_hd_commit`` ends as an error rather than a failure, because
+supporting assertions notice it. A failing run of ``erf_hd_commit`` or ``erf_hd_freeze`` ends as an error rather than a failure, because
 the conversion of PDR's trace stops on inputs of the cut datapath that it cannot name, so the failed assertion was read
 from the engine's log. ``make formal`` counts either end as a failure.
 
@@ -586,6 +595,15 @@ from the engine's log. ``make formal`` counts either end as a failure.
    * - zero syndrome left out of the stop events
      - ``erf_hd_commit`` fails on the commit after the zero stop
      - ``hd_core_c64`` fails on all three seeds, on the commit checker and the core checker
+   * - control staying in the run state after a zero stop
+     - ``erf_hd_freeze`` fails on the core write
+     - not run
+   * - drain role held for one cycle only
+     - ``erf_hd_freeze`` fails on the input write
+     - ``hd_top_outcomes_streaming`` fails on the freeze checker's input write and on the frame buffer checker
+   * - ``fill_free`` always high
+     - ``erf_hd_freeze`` passes, because the input's own start rule keeps a new packet out of a busy ring
+     - not run
 
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
 PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
@@ -609,13 +627,13 @@ The decision stage of the flow engine has an equivalence proof of its own, ``dv/
 which takes the reference version from git at a named commit and proves the current stage equal to it on a miter. It
 stays outside ``make formal`` because it needs the repository's history.
 
-``make -j3 formal`` runs twelve proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
+``make -j3 formal`` runs thirteen proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
 machine. The times below come from single runs of four of the proofs on a shared machine under heavy load, with the time
 the solvers used beside the wall time. The rows of ``erf_obuf`` and ``erf_flow_seq`` come from later single runs, made
 after the second-grant and budget-cut checks were added, in which the solver time was not read. All ten proofs took
 2 minutes 2 seconds in one run of ``make -j2 formal`` on a shared machine, and the row of ``erf_hd_frames`` comes from
-that run. The rows of ``erf_hd_order`` and ``erf_hd_commit`` come from one run of both on a shared machine, after
-they joined.
+that run. The rows of the hard decoder's order, zero-commit and freeze proofs come from single runs on a shared
+machine after they joined.
 
 .. list-table::
    :header-rows: 1
@@ -639,8 +657,11 @@ they joined.
      - 14 s
      - 11 s
    * - ``erf_hd_order``
-     - 28 s, and 23 s for its reach task
-     - 44 s and 34 s
+     - 43 s, and 2 min 40 s for its reach task
+     - 41 s and 2 min 29 s
    * - ``erf_hd_commit``
      - 4 s, and 3 s for its reach task
      - 7 s and 4 s
+   * - ``erf_hd_freeze``
+     - 46 s, and 47 s for its reach task
+     - not read
