@@ -530,21 +530,21 @@ In the copy whose drain ignores a busy drain role, the drain handshake assertion
    * - drain role never released
      - drain count, drain buffer
 
-The hard decoder's order proof takes the whole block and cuts out what the tags never pass through. The registers,
-the column table, the frame buffer arrays, the popcounts, the core's select, flip, merge, syndrome and count stages and
-the output's difference counts are black boxes whose outputs take any value in any cycle. The arrival classes, the
-arrival weight and the CRC verdict are cut free as well. So settings may change at any time, a frame may skip the core
-or enter it, and the core may stop after any step. No assumption constrains a cut output, and the ports are free once
-the first reset is over, including later resets. The wrapper numbers packets at the ports from reset: an accepted beat
-with the first-beat flag starts one, and an output beat with ``TLAST`` ends one. It keeps the tag of each open packet
-by number and asserts that every output packet carries the tag of the input packet of its number and never leaves
-with no packet open. To make this inductive it also asserts where each open packet is held (the input's stage A,
-receive and closing slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO),
-that each of these holds one packet at most with the tag of its number, and how the output's credit count, CRC stages
-and last beats line up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in
-under a minute. A reach task of 48 steps covers the input's three places held at once (step 5), a closing packet
-behind full wait, decode and output roles (step 12), and a packet leaving (step 44). ``erf_hd_order_checker`` asserts the same property in every block test, for every packet
-rather than by induction, and also that no more than seven packets are open.
+The hard decoder's order proof takes the whole block and cuts out what the tags never pass through. The registers, the
+column table, the frame buffer arrays, the popcounts, the core's select, flip, merge, syndrome and count stages and the
+output's difference counts are black boxes whose outputs take any value in any cycle. The arrival classes, the arrival
+weight and the CRC verdict are cut free as well. So settings may change at any time, a frame may skip the core or enter
+it, and the core may stop after any step. No assumption constrains a cut output, and the ports are free once the first
+reset is over, including later resets. The wrapper numbers packets at the ports from reset: an accepted beat with the
+first-beat flag starts one, and an output beat with ``TLAST`` ends one. It keeps the tag of each open packet by number
+and asserts that every output packet carries the tag of the input packet of its number and never leaves with no packet
+open. To make this inductive it also asserts where each open packet is held (the input's stage A, receive and closing
+slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO), that each of these
+holds one packet at most with the tag of its number, and how the output's credit count, CRC stages and last beats line
+up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in under a minute. A
+reach task of 48 steps covers the input's three places held at once (step 5), a closing packet behind full wait, decode
+and output roles (step 12), and a packet leaving (step 44). ``erf_hd_order_checker`` asserts the same property in every
+block test, for every packet rather than by induction, and also that no more than seven packets are open.
 
 The zero-commit proof takes ``erf_hd_core`` with its select, flip and merge stages and its weight count as black
 boxes, so the flips, merged rows, new decisions, no-progress flag and final count are free. The control and the
@@ -561,11 +561,12 @@ the syndrome register cut, so the control may see a zero stop after any step. Th
 task covers such a release (step 44). ``erf_hd_freeze_checker`` asserts the same in every block test.
 
 The three proofs were run on copies of the repository with one fault planted each. Every copy failed its proof but one
-of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet leaves within the 10 cycles of the base
-case. Two of those were shown to be real in block tests. The third is probably unreachable, so it shows only that the
-supporting assertions notice it. A failing run of ``erf_hd_commit`` or ``erf_hd_freeze`` ends as an error rather than a failure, because
-the conversion of PDR's trace stops on inputs of the cut datapath that it cannot name, so the failed assertion was read
-from the engine's log. ``make formal`` counts either end as a failure.
+of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet
+leaves within the 10 cycles of the base case. Two of those were shown to be real in block tests. The third is probably
+unreachable, so it shows only that the supporting assertions notice it. A failing run of ``erf_hd_commit`` or
+``erf_hd_freeze`` ends as an error rather than a failure, because the conversion of PDR's trace stops on inputs of the
+cut datapath that it cannot name, so the failed assertion was read from the engine's log. ``make formal`` counts either
+end as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -602,7 +603,8 @@ from the engine's log. ``make formal`` counts either end as a failure.
      - ``erf_hd_freeze`` fails on the input write
      - ``hd_top_outcomes_streaming`` fails on the freeze checker's input write and on the frame buffer checker
    * - ``fill_free`` always high
-     - ``erf_hd_freeze`` passes, because the input's own start rule keeps a new packet out of a busy ring
+     - ``erf_hd_freeze`` passes, so the input's own start rule seems to keep a new packet out of a busy ring, which
+       was not looked into further
      - not run
 
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
