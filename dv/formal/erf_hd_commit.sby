@@ -21,6 +21,7 @@ reach: smtbmc yices
 read_slang -G CIRC=64 --blackboxed-module erf_hd_core_select --blackboxed-module erf_hd_core_flip --blackboxed-module erf_hd_core_merge --blackboxed-module erf_hd_core_count --top erf_hd_commit_formal erf_hd_core_select.v erf_hd_core_flip.v erf_hd_core_merge.v erf_hd_core_synd.v erf_hd_core_count.v erf_hd_core_ctrl.v erf_hd_core.v erf_hd_commit_formal.sv
 prep -flatten -top erf_hd_commit_formal
 cutpoint -blackbox -noscopeinfo
+memory_map
 opt -fast
 
 [files]

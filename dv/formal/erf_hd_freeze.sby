@@ -19,6 +19,7 @@ reach: smtbmc yices
 read_slang -G CIRC=64 --blackboxed-module erf_hd_regs --blackboxed-module erf_hd_coltab --blackboxed-module erf_soft_popcount --blackboxed-module erf_hd_frames_store --blackboxed-module erf_hd_core_select --blackboxed-module erf_hd_core_flip --blackboxed-module erf_hd_core_merge --blackboxed-module erf_hd_core_synd --blackboxed-module erf_hd_core_count --blackboxed-module erf_hd_out --top erf_hd_freeze_formal erf_fifo.v erf_ram_1r1w.v erf_ram_1r1w_tile.v erf_soft_popcount.v erf_crc32c.v erf_hd_core_select.v erf_hd_core_flip.v erf_hd_core_merge.v erf_hd_core_synd.v erf_hd_core_count.v erf_hd_core_ctrl.v erf_hd_core.v erf_hd_regs.v erf_hd_coltab.v erf_hd_in.v erf_hd_frames_store.v erf_hd_frames.v erf_hd_out_flips.v erf_hd_out.v erf_hd_top.v erf_hd_freeze_formal.sv
 prep -flatten -top erf_hd_freeze_formal
 cutpoint -blackbox -noscopeinfo
+memory_map
 cutpoint -noscopeinfo w:u_dut.u_in.erased w:u_dut.u_in.all_zero w:u_dut.u_frames.weight
 opt -fast
 
