@@ -563,10 +563,9 @@ task covers such a release (step 44). ``erf_hd_freeze_checker`` asserts the same
 The three proofs were run on copies of the repository with one fault planted each. Every copy failed its proof but one
 of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet
 leaves within the 10 cycles of the base case. Two of those were shown to be real in block tests. The third is probably
-unreachable, so it shows only that the supporting assertions notice it. A failing run of ``erf_hd_commit`` or
-``erf_hd_freeze`` ends as an error rather than a failure, because the conversion of PDR's trace stops on inputs of the
-cut datapath that it cannot name, so the failed assertion was read from the engine's log. ``make formal`` counts either
-end as a failure.
+unreachable, so it shows only that the supporting assertions notice it. The zero-commit and freeze proofs map their
+memories to flops before the solver runs, because PDR's trace cannot be converted while a memory's initial words have no
+names.
 
 .. list-table::
    :header-rows: 1
@@ -588,19 +587,19 @@ end as a failure.
      - survives ``hd_top_random``, ``hd_top_length``, ``hd_top_outcomes_streaming`` and ``hd_top_hd4_busy``, and is
        probably unreachable, because the slot is only filled when the wait role is free
    * - commit strobe without the stop squash
-     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - ``erf_hd_commit`` fails at step 8 from reset, on the commit after the zero stop
      - not run
    * - control staying in the run state after a zero stop
-     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - ``erf_hd_commit`` fails at step 15, on the commit after the zero stop
      - not run
    * - zero syndrome left out of the stop events
-     - ``erf_hd_commit`` fails on the commit after the zero stop
+     - ``erf_hd_commit`` fails at step 9, on the syndrome after the zero stop and on the reported stop rule
      - ``hd_core_c64`` fails on all three seeds, on the commit checker and the core checker
    * - control staying in the run state after a zero stop
-     - ``erf_hd_freeze`` fails on the core write
+     - ``erf_hd_freeze`` fails at step 76, on the core write
      - not run
    * - drain role held for one cycle only
-     - ``erf_hd_freeze`` fails on the input write
+     - ``erf_hd_freeze`` fails at step 71, on the input write
      - ``hd_top_outcomes_streaming`` fails on the freeze checker's input write and on the frame buffer checker
    * - ``fill_free`` always high
      - ``erf_hd_freeze`` passes, so the input's own start rule seems to keep a new packet out of a busy ring, which
@@ -662,8 +661,8 @@ machine after they joined.
      - 43 s, and 2 min 40 s for its reach task
      - 41 s and 2 min 29 s
    * - ``erf_hd_commit``
-     - 4 s, and 3 s for its reach task
-     - 7 s and 4 s
+     - 6 s, and 4 s for its reach task
+     - not read
    * - ``erf_hd_freeze``
-     - 46 s, and 47 s for its reach task
+     - 40 s, and 44 s for its reach task
      - not read

@@ -158,19 +158,19 @@ are met. Its closure is partly done, so the items below are open.
        reached 658 of 668 lines and 194 of 200 branches of ``rtl/hd``, and missed the core checker's cover point of a
        start in the cycle after a done.
    * - Proofs
-     - Four proofs in ``make formal`` cover the block at CIRC 64 (see *Formal proofs*). ``make formal-hd_frames``
-       proves the frame buffers' ring of roles without a depth bound, with the arrays left out and the syndrome weight
-       free. ``make formal-hd_order`` proves by k-induction at depth 10 that every output packet carries the tag of the
-       input packet of its number since reset, so no packet is lost, duplicated, invented or reordered between resets.
-       It takes the whole block with the registers, tables, arrays and datapaths cut free and with no assumption on
-       them. ``make formal-hd_commit`` proves without a depth bound that after the zero-syndrome commit neither the
-       commit strobe nor the decision write fires and the syndrome stays zero until the next frame is loaded, on the
-       core with its datapath free. ``make formal-hd_freeze`` proves without a depth bound, on the block with the
-       output unit and the syndrome register also cut, that no core or input write reaches a frame's buffer from its
-       zero stop until the drain role releases it. That every packet leaves at all is a progress property, which no
-       proof covers. The block tests check it at the end of each phase. A failing ``hd_commit`` or ``hd_freeze`` run
-       ends as an error, not a failure, because its PDR trace cannot be converted. ``hd_order`` with its reach task
-       takes under three minutes, the longest of the four.
+     - Four proofs in ``make formal`` cover the block at CIRC 64 (see *Formal proofs*). ``make formal-hd_frames`` proves
+       the frame buffers' ring of roles without a depth bound, with the arrays left out and the syndrome weight free.
+       ``make formal-hd_order`` proves by k-induction at depth 10 that every output packet carries the tag of the input
+       packet of its number since reset, so no packet is lost, duplicated, invented or reordered between resets. It
+       takes the whole block with the registers, tables, arrays and datapaths cut free and with no assumption on them.
+       ``make formal-hd_commit`` proves without a depth bound that after the zero-syndrome commit neither the commit
+       strobe nor the decision write fires and the syndrome stays zero until the next frame is loaded, on the core with
+       its datapath free. ``make formal-hd_freeze`` proves without a depth bound, on the block with the output unit and
+       the syndrome register also cut, that no core or input write reaches a frame's buffer from its zero stop until the
+       drain role releases it. That every packet leaves at all is a progress property, which no proof covers. The block
+       tests check it at the end of each phase. The order proof follows the tags alone, so no proof checks the
+       beats or the other record fields, which the block tests compare with the model. ``hd_order`` with
+       its reach task takes under three minutes, the longest of the four.
    * - Synthesis and layout
      - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. One run gave 456,193
        cells, 92,915 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 147 ps in the layout
