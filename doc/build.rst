@@ -562,10 +562,11 @@ task covers such a release (step 44). ``erf_hd_freeze_checker`` asserts the same
 
 The three proofs were run on copies of the repository with one fault planted each. Every copy failed its proof but one
 of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet
-leaves within the 10 cycles of the base case. Two of those were shown to be real in block tests. The third is probably
-unreachable, so it shows only that the supporting assertions notice it. The zero-commit and freeze proofs map their
-memories to flops before the solver runs, because PDR's trace cannot be converted while a memory's initial words have no
-names.
+leaves within the 10 cycles of the base case. These runs report the failed assertions and then end as errors, because
+the solver closes while the induction trace is read out. Two of those faults were shown to be real in block tests. The
+third is probably unreachable, so it shows only that the supporting assertions notice it. The zero-commit and freeze
+proofs map their memories to flops before the solver runs, because PDR's trace cannot be converted while a memory's
+initial words have no names.
 
 .. list-table::
    :header-rows: 1
