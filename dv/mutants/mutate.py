@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -422,18 +423,80 @@ def run(args):
 
 # equivalence
 
-def design_read(folder, top, params, blackboxes, unit):
+def design_read(folder, top, params, blackboxes, unit, wrapper=None):
     flist = "rtl/hd/erf_hd.f" if unit == "hd" else "rtl/erf.f"
     files = subprocess.run([sys.executable, os.path.join(ROOT, "tools", "flist.py"), flist], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.split()
     includes = " ".join("-I %s" % os.path.join(folder, d) for d in sorted({os.path.dirname(f) for f in files}))
+    sources = " ".join(os.path.join(folder, f) for f in files)
     # A black box is turned inside out: its inputs become outputs of the module, which are compared, and its
     # outputs become inputs, which both designs share. The population counts unroll past slang's default limit.
     boxes = "".join(" --blackboxed-module %s" % name for name in blackboxes)
     evert = "expose -evert %s\n" % " ".join("t:%s" % name for name in blackboxes) if blackboxes else ""
+    if wrapper:
+        return "read_slang --unroll-limit 100000 %s%s --top erf_mutant_reset %s %s\n" \
+            "prep -top erf_mutant_reset\nflatten\n%smemory_map\nopt -fast\n" % (includes, boxes, sources, wrapper,
+                                                                                evert)
     return "read_slang --unroll-limit 100000 %s %s%s --top %s %s\nprep -top %s\n%smemory_map\nopt -fast\n" % (
-        includes, " ".join("-G %s" % p for p in params), boxes, top,
-        " ".join(os.path.join(folder, f) for f in files), top, evert)
+        includes, " ".join("-G %s" % p for p in params), boxes, top, sources, top, evert)
+
+
+def yosys_json(script, path):
+    subprocess.run(["yosys", "-q", "-p", script + "write_json %s" % path], check=True,
+                   env=dict(os.environ, TMPDIR="/tmp"))
+    with open(path, encoding="utf-8") as handle:
+        return json.load(handle)
+
+
+def reset_wrapper(folder, top, params, blackboxes, unit, side):
+    """A wrapper that holds the module's reset in the first cycle, so the proof starts from reset. The power-on flag
+    is named after the side, so eqy never matches the two flags and each stays in its partitions."""
+    # The black boxes only shorten the read here, so they are not turned inside out.
+    script = design_read(ROOT, top, params, blackboxes, unit).replace("expose -evert", "# expose -evert")
+    ports = yosys_json(script, os.path.join(folder, "ports.json"))
+    ports = ports["modules"][top]["ports"]
+    flag = "power_on_" + side
+    lines = ["module erf_mutant_reset (", ",\n".join("    " + name for name in ports), ");"]
+    for name, port in ports.items():
+        width = "[%d:0] " % (len(port["bits"]) - 1) if len(port["bits"]) > 1 else ""
+        lines.append("  %s wire %s%s;" % (port["direction"], width, name))
+        if port["direction"] == "output":
+            lines.append("  wire %s%s_%s;" % (width, name, side))
+
+    # Outputs read zero in the power-on cycle, which is a reset cycle and compares nothing.
+    lines += ["  reg %s = 1'b1;" % flag, "  always @(posedge clk) %s <= 1'b0;" % flag]
+    lines += ["  assign %s = %s ? 0 : %s_%s;" % (name, flag, name, side)
+              for name, port in ports.items() if port["direction"] == "output"]
+    lines += ["  %s #(%s) u_dut (" % (top, ", ".join(".%s(%s)" % tuple(p.split("=", 1)) for p in params)),
+              ",\n".join("      .%s(%s)" % (name, "rst || " + flag if name == "rst" else
+                                            name + "_" + side if port["direction"] == "output" else name)
+                          for name, port in ports.items()),
+              "  );", "endmodule", ""]
+    path = os.path.join(folder, side + "_reset.v")
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
+    return path
+
+
+def reset_values(folder, script, names):
+    """Init values equal to each side's own reset values for the unmatched registers, which would otherwise start
+    apart on the two sides and differ in the power-on cycle. Unmatched nets that are not registers need none."""
+    module = yosys_json(script, os.path.join(folder, "reset_values.json"))["modules"]["erf_mutant_reset"]
+    lines = ""
+    for name in names:
+        if name not in module["netnames"]:
+            sys.exit("mutants: the wrapped design has no net %s" % name)
+        bits = module["netnames"][name]["bits"]
+        registers = [cell for cell in module["cells"].values()
+                     if cell["type"].startswith("$sdff") and cell["connections"]["Q"] == bits]
+        if len(registers) > 1:
+            sys.exit("mutants: %s is more than one register" % name)
+        if registers:
+            value = registers[0]["parameters"]["SRST_VALUE"]
+            lines += "setattr -set init %d'b%s erf_mutant_reset/w:%s\n" % (len(value), value, name)
+
+    # Registers without a reset start at zero on both sides.
+    return lines + "setundef -zero -init\n", [name for name, net in module["netnames"].items() if len(net["bits"]) > 1]
 
 
 def prove(args):
@@ -455,20 +518,46 @@ def prove(args):
         lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
         with open(os.path.join(folder, "gate", path), "w", encoding="utf-8") as handle:
             handle.write("\n".join(lines))
-        source = "\n".join(code_lines(read_lines(path)))
-        top = re.search(r"^\s*module\s+(\w+)", source, re.M).group(1)
+        top = args.top or re.search(r"^\s*module\s+(\w+)", "\n".join(code_lines(read_lines(path))), re.M).group(1)
+        homes = [f for f in unit_files(row["unit"]) if re.search(r"^\s*module\s+%s\b" % top,
+                                                                 "\n".join(code_lines(read_lines(f))), re.M)]
+        if len(homes) != 1:
+            sys.exit("mutants: the module %s is defined in %d files of rtl/%s" % (top, len(homes), row["unit"]))
+        source = "\n".join(code_lines(read_lines(homes[0])))
         match = ""
         if args.ports_only:
             # only ports and registers are matched, for a fault that changes internal nets alone
             ports = re.search(r"^\s*module\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", source, re.M | re.S).group(1)
             match = "\n[match *]\nnodefault\n%s\ngold-match /.*_reg.*/\n" % "\n".join(
                 "gold-match %s" % name for name in re.findall(r"\b([A-Za-z_]\w*)\b", ports) + args.match)
+        gold_read = design_read(ROOT, top, args.params, args.blackbox, row["unit"])
+        gate_read = design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"])
+        strategy = "[strategy sat]\nuse sat\ndepth %d\n" % args.depth
+        collect = "\n[collect *]\ngroup *\n" if args.whole else ""
+        if args.from_reset:
+            # Both sides start from reset. The reset net and the named registers stay unmatched, so each side keeps
+            # its own copy, starting at its own reset value, and PDR proves the copies together.
+            unmatched = ["u_dut." + name for name in args.unmatch]
+            gold_read = design_read(ROOT, top, args.params, args.blackbox, row["unit"],
+                                    reset_wrapper(folder, top, args.params, args.blackbox, row["unit"], "gold"))
+            gate_read = design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"],
+                                    reset_wrapper(folder, top, args.params, args.blackbox, row["unit"], "gate"))
+            gold_init, buses = reset_values(folder, gold_read, unmatched)
+            gate_init = reset_values(folder, gate_read, unmatched)[0]
+            gold_read += gold_init
+            gate_read += gate_init
+            match = "\n[match *]\n%s%s" % ("".join("gold-nomatch %s\n" % name for name in ["u_dut.rst"] + unmatched),
+                                           match.replace("\n[match *]\n", "", 1))
+
+            # Each bus is one partition, not one per bit, because every partition starts a proof of its own. The SAT
+            # strategy is left out, because it passed a partition that fails from a chosen state: its induction
+            # starts from undefined values, and the miter accepts any value where the reference is undefined.
+            if not args.whole:
+                collect = "\n[collect *]\n%s" % "".join("group /^%s$/\n" % re.escape(name) for name in buses)
+            strategy = "[strategy pdr]\nuse sby\nengine abc pdr\nxprop off\ndepth %d\n" % args.depth
         config = os.path.join(folder, "mutant.eqy")
         with open(config, "w", encoding="utf-8") as handle:
-            handle.write("[gold]\n%s\n[gate]\n%s%s%s\n[strategy sat]\nuse sat\ndepth %d\n" % (
-                design_read(ROOT, top, args.params, args.blackbox, row["unit"]),
-                design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"]),
-                match, "\n[collect *]\ngroup *\n" if args.whole else "", args.depth))
+            handle.write("[gold]\n%s\n[gate]\n%s%s%s\n%s" % (gold_read, gate_read, match, collect, strategy))
         result = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(folder, "work"), config],
                                 capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
         with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as handle:
@@ -509,6 +598,11 @@ def main():
     parse_prove.add_argument("--jobs", type=int, default=1)
     parse_prove.add_argument("--whole", action="store_true", help="prove the module as one partition")
     parse_prove.add_argument("--ports-only", action="store_true", help="match only ports and registers")
+    parse_prove.add_argument("--top", help="an enclosing module to prove instead of the row's own module")
+    parse_prove.add_argument("--from-reset", action="store_true",
+                             help="start both sides from reset and prove with PDR, for a fault that reset hides")
+    parse_prove.add_argument("--unmatch", nargs="*", default=[],
+                             help="registers and nets that --from-reset leaves unmatched, as paths below the module")
     parse_prove.add_argument("--record", action="store_true", help="write equivalent into the status column")
     args = parser.parse_args()
     args.table = os.path.abspath(args.table)
