@@ -10,9 +10,8 @@ include tools/flow.mk
 .PHONY: help lint lint-regs-header lint-common elab elab-common test test-unit test-model clean
 .PHONY: coverage formal mutants synth synth-unit timing-doc pnr targets hd-targets
 
-# Units whose mutants run in CI. The hard decoder (hd) stays out while four of its rows survive without a proof, as
-# dv/mutants/mutants.rst and the known issues say, and make mutants MUTANT_UNITS=hd runs its rows alone.
-MUTANT_UNITS ?= bus cal common flow io ldpc raid soft top
+# Units whose mutants run in CI. make mutants MUTANT_UNITS=hd runs the hard decoder's rows alone.
+MUTANT_UNITS ?= bus cal common flow hd io ldpc raid soft top
 MUTANT_JOBS ?= 4
 
 help:

@@ -6,9 +6,9 @@ ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``to
 versions and which tool runs each step.
 
 Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
-mutants`` with one job per core, and the mutants of every unit but the hard decoder's are part of it. The whole run is meant to take about half an
-hour on 8 cores. One run of ``.ci/run`` on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8
-seconds on 8 cores.
+mutants`` with one job per core. The whole run is meant to take about half an hour on 8 cores. One run of ``.ci/run``
+on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8 seconds on 8 cores. That run left out the
+hard decoder's mutants, which took 1 minute 16 seconds alone with two jobs and were not timed within ``.ci/run``.
 
 Targets
 -------

@@ -99,7 +99,11 @@ Test and model weaknesses
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. That proof
        leaves budget cuts free but still makes an assumption about the other units' answers (next row). The eqy proof
        of M025 holds at CIRC 64 with the defect RAMs as black boxes, whose read data is free but the same in both
-       designs. One mutant row is waived (M015).
+       designs. Two mutant rows are waived (M015, M043). The proofs of the hard decoder's rows M038, M041 and M048
+       hold from reset at CIRC 64 with black boxes, whose inputs are compared and whose outputs are shared, so they
+       assume that equal inputs give equal outputs. eqy's SAT strategy passed a partition of M041 that fails from a
+       chosen state, and the earlier SAT proofs (M014, M016, M018, M024, M025, M026, M052) were not run again with
+       PDR.
    * - Weaknesses found by the proofs
      - Not reachable with the documented handshakes, so not fixed. The sequencer's proof leaves budget cuts free but
        still assumes that the other units answer with the current generation only between a job's job event and its
@@ -176,11 +180,10 @@ are met. Its closure is partly done, so the items below are open.
        form that stays legal Verilog-2005 at CIRC 256 and the tests were not run on it. The core needs a plan of its
        own before it is laid out.
    * - Mutant rows
-     - Rows M037 to M052 were drawn for the block's units. M052 is proved equivalent. M038, M041, M043 and M048,
-       faults in reset values, survive their tests and have no finished proof. M041 and M048 need a proof from reset
-       of the frame buffers, and M038 and M043 one of the frame buffers with the core. Until they are settled the
-       block's unit is left out of ``MUTANT_UNITS``, so ``make mutants`` in CI does not run its rows, although eleven
-       of them were killed in the run that drew them.
+     - The hard decoder's rows M037 to M052 run in ``make mutants``. M043, a reset value in the frame buffers' read
+       path, is waived without a proof, because a proof from reset needs the core's datapath and a RAM model that
+       compares write data only under its enable. Its line is in the frame buffers' array part, so a change there may
+       take it out of the table.
    * - Register header
      - ``sw/erf_hd_regs.h`` is checked by ``hd_top_register_map_c64`` and ``hd_top_register_map_c256``, which see
        only the macros that ``dv/tb_hd/erf_hd_regs_header.c`` lists, so a macro added to the header is unchecked

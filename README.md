@@ -122,9 +122,9 @@ Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-e
 - Output of one information beat per cycle with the parity read through idle banks, CRC-32C at 256 bits per cycle,
   counts of cells changed 0 to 1 and 1 to 0, and the status record on the last beat.
 - The block's tests run in `make test`, and its lint and elaboration at all three sizes in `make lint` and `make elab`.
-  Its 16 mutant rows are in the one table, and `make mutants MUTANT_UNITS=hd` runs them (11 killed, 1 proved
-  equivalent, 4 surviving, so they are not yet part of CI). The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units
-  in [doc/hd_units.rst](doc/hd_units.rst) and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
+  Its 16 mutant rows are in the one table and run in `make mutants` (11 killed, 4 proved equivalent, 1 waived).
+  The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units in [doc/hd_units.rst](doc/hd_units.rst)
+  and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
 
 Its targets were measured at CIRC 256 with the default schedule and a cap of 20, on 1,000 codewords per raw bit error
 rate from the model's target seeds. The line-rate runs keep the input always valid and the output always ready, and the
