@@ -324,7 +324,7 @@ wait states.
    * - 0x000
      - ``ID``
      - RO
-     - 0x48444301
+     - 0x48444310
      - 31:8 identifier ``HDC``, 7:4 major version, 3:0 minor version
    * - 0x004
      - ``BUILD``

@@ -17,16 +17,16 @@
 #define ERF_HD_REG_ERR_MASK        0x024u
 
 /* ID, release 0.1 */
-#define ERF_HD_ID_VALUE                0x48444301u
+#define ERF_HD_ID_VALUE                0x48444310u
 #define ERF_HD_ID_IDENTIFIER_SHIFT     8
 #define ERF_HD_ID_IDENTIFIER_MASK      0xFFFFFF00u
 #define ERF_HD_ID_IDENTIFIER_VALUE     0x00484443u
 #define ERF_HD_ID_MAJOR_SHIFT          4
 #define ERF_HD_ID_MAJOR_MASK           0x000000F0u
-#define ERF_HD_ID_MAJOR_VALUE          0u
+#define ERF_HD_ID_MAJOR_VALUE          1u
 #define ERF_HD_ID_MINOR_SHIFT          0
 #define ERF_HD_ID_MINOR_MASK           0x0000000Fu
-#define ERF_HD_ID_MINOR_VALUE          1u
+#define ERF_HD_ID_MINOR_VALUE          0u
 
 /* BUILD */
 #define ERF_HD_BUILD_CIRC_SHIFT        0

@@ -59,7 +59,7 @@ module erf_hd_gate_reset_tb;
 
   // registers read from the first cycle after reset, with their reset values
   logic [`ERF_HD_ADDR_W-1:0] read_address[READS] = '{13'h000, 13'h004, 13'h008, 13'h00C};
-  logic [31:0] read_expected[READS] = '{32'h4844_4301, CIRC | (32'd6 << 12) | (GROUPS << 16), 32'h0, 32'h4};
+  logic [31:0] read_expected[READS] = '{32'h4844_4310, CIRC | (32'd6 << 12) | (GROUPS << 16), 32'h0, 32'h4};
   string read_name[READS] = '{"ID", "BUILD", "CTRL", "STATUS"};
 
   task automatic apb_read(int index);

@@ -146,7 +146,7 @@ class erf_hd_tb_register_map;
   // registers as the specification lists them, without the SCHEDULE and COLUMN windows
   function void specification();
     erf_hd_tb_reg entry;
-    entry = add("ID", 16'h000, "RO", 32'h4844_4301, "ERF_HD_REG_ID");
+    entry = add("ID", 16'h000, "RO", 32'h4844_4310, "ERF_HD_REG_ID");
     entry.field("IDENTIFIER", 31, 8, "ERF_HD_ID_IDENTIFIER_MASK", "ERF_HD_ID_IDENTIFIER_SHIFT");
     entry.field("MAJOR", 7, 4, "ERF_HD_ID_MAJOR_MASK", "ERF_HD_ID_MAJOR_SHIFT");
     entry.field("MINOR", 3, 0, "ERF_HD_ID_MINOR_MASK", "ERF_HD_ID_MINOR_SHIFT");
@@ -228,10 +228,10 @@ class erf_hd_tb_register_map;
     end
 
     // values, reset values and counts
-    constant("ERF_HD_ID_VALUE", 32'h4844_4301);
+    constant("ERF_HD_ID_VALUE", 32'h4844_4310);
     constant("ERF_HD_ID_IDENTIFIER_VALUE", 32'h48_4443);
-    constant("ERF_HD_ID_MAJOR_VALUE", 0);
-    constant("ERF_HD_ID_MINOR_VALUE", 1);
+    constant("ERF_HD_ID_MAJOR_VALUE", 1);
+    constant("ERF_HD_ID_MINOR_VALUE", 0);
     constant("ERF_HD_STALE", 6);
     erf_hd_tb_log::check(header_macro("ERF_HD_GROUPS", 64) == 9 && header_macro("ERF_HD_GROUPS", 128
                          ) == 18 && header_macro("ERF_HD_GROUPS", 256) == 36,
@@ -354,8 +354,8 @@ class erf_hd_tb_register_map;
     bit [31:0] value;
     apb.read(reg_address("ID"), value);
     erf_hd_tb_log::check(header_field(value, "ERF_HD_ID_IDENTIFIER") == 32'h48_4443, "ID identifier is not \"HDC\"");
-    erf_hd_tb_log::check(header_field(value, "ERF_HD_ID_MAJOR") == 0, "ID major version is not 0");
-    erf_hd_tb_log::check(header_field(value, "ERF_HD_ID_MINOR") == 1, "ID minor version is not 1");
+    erf_hd_tb_log::check(header_field(value, "ERF_HD_ID_MAJOR") == 1, "ID major version is not 1");
+    erf_hd_tb_log::check(header_field(value, "ERF_HD_ID_MINOR") == 0, "ID minor version is not 0");
     apb.read(reg_address("BUILD"), value);
     erf_hd_tb_log::check(header_field(value, "ERF_HD_BUILD_CIRC") == circ, "BUILD.CIRC differs from the build");
     erf_hd_tb_log::check(header_field(value, "ERF_HD_BUILD_STALE") == 6, "BUILD.STALE is not 6");

@@ -3,7 +3,7 @@
 `define ERF_HD_DEFS_VH
 
 // identity
-`define ERF_HD_ID             32'h48444301
+`define ERF_HD_ID             32'h48444310
 
 // code structure
 `define ERF_HD_LAYERS         16

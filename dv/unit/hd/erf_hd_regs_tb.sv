@@ -16,7 +16,7 @@ module erf_hd_regs_tb;
   localparam int BEAT_ENTRIES = 1024 / Z;
 
   // values from the specification's register table
-  localparam logic [31:0] ID_VALUE = 32'h48444301;
+  localparam logic [31:0] ID_VALUE = 32'h48444310;
   localparam logic [31:0] BUILD_VALUE = CIRC | (6 << 12) | (GROUPS << 16);
   localparam int TABLE_REFUSED = 0;
   localparam int ENABLE_REFUSED = 1;
