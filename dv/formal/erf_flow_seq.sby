@@ -9,7 +9,7 @@ depth 18
 abc bmc3
 
 [script]
-read_slang -G CONTEXTS=4 --top erf_flow_seq_formal erf_fifo.v erf_rr_arb.v erf_ram_1r1w_tile.v erf_ram_1r1w.v erf_ctx_sel.v erf_flow_queue.v erf_flow_step_check.v erf_flow_step_plan.v erf_flow_intake.v erf_flow_tables.v erf_flow_alloc.v erf_flow_watch.v erf_flow_contexts.v erf_flow_select.v erf_flow_decide_step.v erf_flow_decide_result.v erf_flow_decide_rebuild.v erf_flow_decide_end.v erf_flow_decide.v erf_flow_engine_fetch.v erf_flow_engine_act.v erf_flow_engine.v erf_flow_seq.v erf_flow_seq_formal.sv
+read_slang -G CONTEXTS=4 --top erf_flow_seq_formal erf_fifo.v erf_rr_arb.v erf_ram_1r1w_tile.v erf_ram_1r1w.v erf_ctx_sel.v erf_flow_queue.v erf_flow_step_check.v erf_flow_step_plan.v erf_flow_intake.v erf_flow_tables.v erf_flow_alloc.v erf_flow_watch.v erf_flow_contexts.v erf_flow_select.v erf_flow_decide_kind.v erf_flow_decide_step.v erf_flow_decide_result.v erf_flow_decide_rebuild.v erf_flow_decide_end.v erf_flow_decide.v erf_flow_engine_fetch.v erf_flow_engine_act.v erf_flow_engine.v erf_flow_seq.v erf_flow_seq_formal.sv
 prep -flatten -top erf_flow_seq_formal
 # Table words are read as free values, which covers every program, offset set and retry state.
 cutpoint -noscopeinfo w:u_dut.prog_rd_data w:u_dut.oset_data w:u_dut.retry_rd_data w:u_dut.raid_steps
@@ -40,6 +40,7 @@ rtl/flow/erf_flow_alloc.v
 rtl/flow/erf_flow_watch.v
 rtl/flow/erf_flow_contexts.v
 rtl/flow/erf_flow_select.v
+rtl/flow/erf_flow_decide_kind.v
 rtl/flow/erf_flow_decide_step.v
 rtl/flow/erf_flow_decide_result.v
 rtl/flow/erf_flow_decide_rebuild.v

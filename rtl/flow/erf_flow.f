@@ -10,6 +10,7 @@ rtl/flow/erf_flow_alloc.v
 rtl/flow/erf_flow_watch.v
 rtl/flow/erf_flow_contexts.v
 rtl/flow/erf_flow_select.v
+rtl/flow/erf_flow_decide_kind.v
 rtl/flow/erf_flow_decide_step.v
 rtl/flow/erf_flow_decide_result.v
 rtl/flow/erf_flow_decide_rebuild.v

@@ -1,12 +1,13 @@
 // Decision stage of the flow sequencer's step engine.
 // It takes one event with its context record, step word, read plan and table values, all registered, and returns the
 // new record and every command the event gives rise to. Four pieces work on every event in parallel, one for the
-// reading steps, one for decode results, one for rebuild steps and one for the job end. The event's kind and phase
-// pick the piece whose changes are merged, and the exits that piece asks for are carried out once, here.
+// reading steps, one for decode results, one for rebuild steps and one for the job end. Stage 2 picks the piece from
+// the event's type and phase, its changes are merged, and the exits that piece asks for are carried out once, here.
 module erf_flow_decide (
     ev_valid,
-    ev_type,
+    ev_kind,
     ev_gen,
+    ev_gen_stepped,
     ev_ghost,
     ev_job,
     ev_rd_status,
@@ -125,8 +126,9 @@ module erf_flow_decide (
   localparam CMD_W = `ERF_DCMD_W;
 
   input wire ev_valid;
-  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire [`ERF_DKIND_W-1:0] ev_kind;
   input wire [G-1:0] ev_gen;
+  input wire [G-1:0] ev_gen_stepped;
   input wire ev_ghost;
   input wire [`ERF_FJOB_W-1:0] ev_job;
   input wire [`ERF_RDONE_W-1:0] ev_rd_status;
@@ -163,7 +165,7 @@ module erf_flow_decide (
   input wire [5:0] plan_full;
   input wire [3:0] plan_mask;
   input wire retry_loaded;
-  output reg rec_write;
+  output wire rec_write;
   output reg [REC_W-1:0] rec_next;
   output reg act_start;
   output reg act_end;
@@ -233,36 +235,14 @@ module erf_flow_decide (
   output wire [255:0] cpl_record;
   output reg bad_job;
 
-  localparam [1:0] PIECE_STEP = 2'd0;
-  localparam [1:0] PIECE_RESULT = 2'd1;
-  localparam [1:0] PIECE_REBUILD = 2'd2;
-  localparam [1:0] PIECE_END = 2'd3;
   localparam REQ_W = `ERF_DREQ_W;
 
-  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
-  wire raid_opcode = (rec[`ERF_FREC_OPCODE] == `ERF_OP_RAID);
-  wire raid_members = (phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK);
+  // piece of the event, decoded in stage 2
+  wire piece_step = ev_kind[`ERF_DKIND_PIECE_STEP];
+  wire piece_result = ev_kind[`ERF_DKIND_PIECE_RESULT];
+  wire piece_rebuild = ev_kind[`ERF_DKIND_PIECE_REBUILD];
 
-  // piece of the event
-  reg [1:0] piece;
-
-  always @* begin
-    rec_write = ev_valid && !ev_ghost;
-    case (ev_type)
-      `ERF_EV_JOB, `ERF_EV_STEP, `ERF_EV_FIT: piece = PIECE_STEP;
-      `ERF_EV_GRANT: piece = raid_opcode ? PIECE_REBUILD : PIECE_STEP;
-      `ERF_EV_RD_DONE: piece = raid_members ? PIECE_REBUILD : PIECE_STEP;
-      `ERF_EV_DECODE: piece = (!ev_ghost && raid_members) ? PIECE_REBUILD : PIECE_RESULT;
-      `ERF_EV_LLR, `ERF_EV_BIAS: piece = PIECE_RESULT;
-      `ERF_EV_RAID: piece = PIECE_REBUILD;
-      `ERF_EV_BUDGET_CUT, `ERF_EV_WR_DONE, `ERF_EV_KILL: piece = PIECE_END;
-      // a completion, like an unused code, writes no record
-      default: begin
-        piece = PIECE_END;
-        rec_write = 1'b0;
-      end
-    endcase
-  end
+  assign rec_write = ev_valid && ev_kind[`ERF_DKIND_WRITES];
 
   // default commands, in the field order of the command vector
   wire [CMD_W-1:0] defaults = {
@@ -320,10 +300,9 @@ module erf_flow_decide (
   // A grant records the buffers, unless the step keeps those it holds, and checks the budget once more. A rerun is
   // checked again here, because reads of its first try may have issued after the check. The two pieces that take
   // grants see the granted record.
-  wire granting = (ev_type == `ERF_EV_GRANT) && (phase == `ERF_PHASE_WAIT_BUF);
+  wire granting = ev_kind[`ERF_DKIND_GRANTING];
   wire sweep_opcode = (rec[`ERF_FREC_OPCODE] == `ERF_OP_SWEEP);
-  wire [5:0] grant_count = sweep_opcode ? rec[`ERF_FREC_FULL] : {1'b0, rec[`ERF_FREC_EXPECTED]};
-  wire grant_fits = ({1'b0, reads_used} + {1'b0, grant_count}) <= {1'b0, rec[`ERF_FREC_BUDGET]};
+  wire grant_fits = ev_kind[`ERF_DKIND_GRANT_FITS];
   wire grant_refused = granting && !grant_fits;
   reg [REC_W-1:0] granted;
 
@@ -375,7 +354,16 @@ module erf_flow_decide (
   wire [REQ_W-1:0] end_requests;
 
   erf_flow_decide_step u_step (
-      .ev_type      (ev_type),
+      .is_job       (ev_kind[`ERF_DKIND_JOB]),
+      .is_step      (ev_kind[`ERF_DKIND_STEP]),
+      .is_grant     (ev_kind[`ERF_DKIND_GRANT]),
+      .is_read_done (ev_kind[`ERF_DKIND_READ_DONE]),
+      .is_fit       (ev_kind[`ERF_DKIND_FIT]),
+      .in_step_wait (ev_kind[`ERF_DKIND_STEP_WAIT]),
+      .in_wait_buf  (ev_kind[`ERF_DKIND_WAIT_BUF]),
+      .in_reading   (ev_kind[`ERF_DKIND_READING]),
+      .in_fitting   (ev_kind[`ERF_DKIND_FITTING]),
+      .rerun_fits   (ev_kind[`ERF_DKIND_RERUN_FITS]),
       .ev_job       (ev_job),
       .ev_rd_status (ev_rd_status),
       .ev_step_index(ev_step_index),
@@ -401,7 +389,12 @@ module erf_flow_decide (
   );
 
   erf_flow_decide_result u_result (
-      .ev_type           (ev_type),
+      .is_llr            (ev_kind[`ERF_DKIND_LLR]),
+      .is_decode         (ev_kind[`ERF_DKIND_DECODE]),
+      .is_bias           (ev_kind[`ERF_DKIND_BIAS]),
+      .in_calibrating    (ev_kind[`ERF_DKIND_CALIBRATING]),
+      .in_decoding       (ev_kind[`ERF_DKIND_DECODING]),
+      .in_biasing        (ev_kind[`ERF_DKIND_BIASING]),
       .ev_ghost          (ev_ghost),
       .ev_dd_converged   (ev_dd_converged),
       .ev_dd_crc_ok      (ev_dd_crc_ok),
@@ -424,7 +417,16 @@ module erf_flow_decide (
   );
 
   erf_flow_decide_rebuild u_rebuild (
-      .ev_type        (ev_type),
+      .is_grant       (ev_kind[`ERF_DKIND_GRANT]),
+      .is_raid        (ev_kind[`ERF_DKIND_RAID]),
+      .is_read_done   (ev_kind[`ERF_DKIND_READ_DONE]),
+      .is_decode      (ev_kind[`ERF_DKIND_DECODE]),
+      .in_wait_buf    (ev_kind[`ERF_DKIND_WAIT_BUF]),
+      .in_members     (ev_kind[`ERF_DKIND_MEMBERS]),
+      .in_wait_raid   (ev_kind[`ERF_DKIND_WAIT_RAID]),
+      .in_walk        (ev_kind[`ERF_DKIND_RAID_WALK]),
+      .walk_fits      (ev_kind[`ERF_DKIND_WALK_FITS]),
+      .other_decoding (ev_kind[`ERF_DKIND_OTHER_DECODING]),
       .ev_rd_status   (ev_rd_status),
       .ev_rd_slot     (ev_rd_slot),
       .ev_dd_folded   (ev_dd_folded),
@@ -432,7 +434,6 @@ module erf_flow_decide (
       .grant_refused  (grant_refused),
       .rec            (granted),
       .retry          (retry),
-      .reads_used     (reads_used),
       .retry_loaded   (retry_loaded),
       .defaults       (defaults),
       .phase_next     (rebuild_phase),
@@ -448,7 +449,12 @@ module erf_flow_decide (
   );
 
   erf_flow_decide_end u_end (
-      .ev_type         (ev_type),
+      .is_budget_cut   (ev_kind[`ERF_DKIND_BUDGET_CUT]),
+      .is_write_done   (ev_kind[`ERF_DKIND_WRITE_DONE]),
+      .is_kill         (ev_kind[`ERF_DKIND_KILL]),
+      .is_completion   (ev_kind[`ERF_DKIND_CPL]),
+      .in_writing      (ev_kind[`ERF_DKIND_WRITING]),
+      .in_active       (ev_kind[`ERF_DKIND_ACTIVE]),
       .ev_wr_ok        (ev_wr_ok),
       .ev_kill_abort   (ev_kill_abort),
       .rec             (rec),
@@ -479,7 +485,7 @@ module erf_flow_decide (
 
   // A decode result of the context's own decode counts, and so does a stripe member once the decoder has folded it
   // in. The test stays off the pieces to keep it short.
-  wire decode_counted = (ev_type == `ERF_EV_DECODE) && !ev_ghost && ((phase == `ERF_PHASE_DECODING) || raid_members);
+  wire decode_counted = ev_kind[`ERF_DKIND_COUNTED];
 
   // trace entries of the event, with the count saturating at 255
   reg [15:0] trace_entries;
@@ -493,44 +499,39 @@ module erf_flow_decide (
   always @* begin
     rec_next = granted;
     `ERF_DCMD_FIELDS = defaults;
-    case (piece)
-      PIECE_STEP: begin
-        rec_next = step_rec;
-        `ERF_DCMD_FIELDS = step_commands;
-        `ERF_DREQ_FIELDS = step_requests;
-      end
-      PIECE_RESULT: begin
-        rec_next[`ERF_FREC_PHASE] = result_phase;
-        rec_next[`ERF_FREC_OFFSETS] = result_offsets;
-        rec_next[`ERF_FREC_SLOT] = result_slot;
-        rec_next[`ERF_FREC_TALLY_VALID] = result_tally_valid;
-        rec_next[`ERF_FREC_CAL_VALID] = result_cal_valid;
-        rec_next[`ERF_FREC_RAID_FINAL] = result_raid_final;
-        write = result_write;
-        act_write_pending = result_write_pending;
-        raid_cmd = result_raid_release;
-        bias = result_bias;
-        `ERF_DREQ_FIELDS = result_requests;
-      end
-      PIECE_REBUILD: begin
-        rec_next[`ERF_FREC_PHASE] = rebuild_phase;
-        rec_next[`ERF_FREC_DECODED] = rebuild_decoded;
-        rec_next[`ERF_FREC_RAID_ACC] = rebuild_raid_acc;
-        rec_next[`ERF_FREC_RAID_FILL] = rebuild_raid_fill;
-        rec_next[`ERF_FREC_RAID_EMPTY] = rebuild_raid_empty;
-        rec_next[`ERF_FREC_RAID_FINAL] = rebuild_raid_final;
-        rec_next[`ERF_FREC_RAID_SLOT0] = rebuild_raid_slot0;
-        rec_next[`ERF_FREC_RAID_SLOT1] = rebuild_raid_slot1;
-        `ERF_DCMD_FIELDS = rebuild_commands;
-        `ERF_DREQ_FIELDS = rebuild_requests;
-      end
-      default: begin
-        retry_write = end_retry_write;
-        cpl_push = end_cpl_push;
-        act_cpl_done = end_cpl_done;
-        `ERF_DREQ_FIELDS = end_requests;
-      end
-    endcase
+    if (piece_step) begin
+      rec_next = step_rec;
+      `ERF_DCMD_FIELDS = step_commands;
+      `ERF_DREQ_FIELDS = step_requests;
+    end else if (piece_result) begin
+      rec_next[`ERF_FREC_PHASE] = result_phase;
+      rec_next[`ERF_FREC_OFFSETS] = result_offsets;
+      rec_next[`ERF_FREC_SLOT] = result_slot;
+      rec_next[`ERF_FREC_TALLY_VALID] = result_tally_valid;
+      rec_next[`ERF_FREC_CAL_VALID] = result_cal_valid;
+      rec_next[`ERF_FREC_RAID_FINAL] = result_raid_final;
+      write = result_write;
+      act_write_pending = result_write_pending;
+      raid_cmd = result_raid_release;
+      bias = result_bias;
+      `ERF_DREQ_FIELDS = result_requests;
+    end else if (piece_rebuild) begin
+      rec_next[`ERF_FREC_PHASE] = rebuild_phase;
+      rec_next[`ERF_FREC_DECODED] = rebuild_decoded;
+      rec_next[`ERF_FREC_RAID_ACC] = rebuild_raid_acc;
+      rec_next[`ERF_FREC_RAID_FILL] = rebuild_raid_fill;
+      rec_next[`ERF_FREC_RAID_EMPTY] = rebuild_raid_empty;
+      rec_next[`ERF_FREC_RAID_FINAL] = rebuild_raid_final;
+      rec_next[`ERF_FREC_RAID_SLOT0] = rebuild_raid_slot0;
+      rec_next[`ERF_FREC_RAID_SLOT1] = rebuild_raid_slot1;
+      `ERF_DCMD_FIELDS = rebuild_commands;
+      `ERF_DREQ_FIELDS = rebuild_requests;
+    end else begin
+      retry_write = end_retry_write;
+      cpl_push = end_cpl_push;
+      act_cpl_done = end_cpl_done;
+      `ERF_DREQ_FIELDS = end_requests;
+    end
 
     // a refused grant ends the job before either piece acts on it
     if (grant_refused) begin
@@ -631,7 +632,7 @@ module erf_flow_decide (
 
 
   // fields that every piece leaves at the record's value
-  assign gen_next = ev_gen + {{(G - 1) {1'b0}}, act_gen_inc};
+  assign gen_next = act_gen_inc ? ev_gen_stepped : ev_gen;
   assign retry_index = {rec[`ERF_FREC_CHAN], rec[`ERF_FREC_DIE], rec[`ERF_FREC_PLANE], rec[`ERF_FREC_PTYPE]};
   assign raid_acc = rec[`ERF_FREC_RAID_ACC];
   assign decode_iter_limit = rec[`ERF_FREC_ITER];

@@ -25,4 +25,42 @@
     escalate_request, drop_request, decode_request, decode_select, decode_neighbor \
 }
 
+// decoded event of the decision stage, registered beside the event in stage 2
+`define ERF_DKIND_W             35
+`define ERF_DKIND_JOB           0
+`define ERF_DKIND_GRANT         1
+`define ERF_DKIND_READ_DONE     2
+`define ERF_DKIND_BUDGET_CUT    3
+`define ERF_DKIND_DECODE        4
+`define ERF_DKIND_BIAS          5
+`define ERF_DKIND_WRITE_DONE    6
+`define ERF_DKIND_STEP          7
+`define ERF_DKIND_KILL          8
+`define ERF_DKIND_CPL           9
+`define ERF_DKIND_FIT           10
+`define ERF_DKIND_LLR           11
+`define ERF_DKIND_RAID          12
+`define ERF_DKIND_PIECE_STEP    13
+`define ERF_DKIND_PIECE_RESULT  14
+`define ERF_DKIND_PIECE_REBUILD 15
+`define ERF_DKIND_GRANTING      16
+`define ERF_DKIND_COUNTED       17
+`define ERF_DKIND_WRITES        18
+`define ERF_DKIND_GRANT_FITS    19
+`define ERF_DKIND_WAIT_BUF      20
+`define ERF_DKIND_READING       21
+`define ERF_DKIND_DECODING      22
+`define ERF_DKIND_BIASING       23
+`define ERF_DKIND_WRITING       24
+`define ERF_DKIND_STEP_WAIT     25
+`define ERF_DKIND_FITTING       26
+`define ERF_DKIND_CALIBRATING   27
+`define ERF_DKIND_WAIT_RAID     28
+`define ERF_DKIND_RAID_WALK     29
+`define ERF_DKIND_MEMBERS       30
+`define ERF_DKIND_ACTIVE        31
+`define ERF_DKIND_RERUN_FITS    32
+`define ERF_DKIND_WALK_FITS     33
+`define ERF_DKIND_OTHER_DECODING 34
+
 `endif

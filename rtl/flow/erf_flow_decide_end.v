@@ -2,7 +2,12 @@
 // Every ending sets the outcome and reason in the record, and the completion event that follows pushes the record
 // built from it. Events of other kinds leave the record and the commands as they are.
 module erf_flow_decide_end (
-    ev_type,
+    is_budget_cut,
+    is_write_done,
+    is_kill,
+    is_completion,
+    in_writing,
+    in_active,
     ev_wr_ok,
     ev_kill_abort,
     rec,
@@ -23,7 +28,12 @@ module erf_flow_decide_end (
 
   localparam REC_W = `ERF_FREC_W;
 
-  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire is_budget_cut;
+  input wire is_write_done;
+  input wire is_kill;
+  input wire is_completion;
+  input wire in_writing;
+  input wire in_active;
   input wire ev_wr_ok;
   input wire ev_kill_abort;
   input wire [REC_W-1:0] rec;
@@ -48,47 +58,32 @@ module erf_flow_decide_end (
   assign cpl_done_next = act_cpl_done;
   assign requests = `ERF_DREQ_FIELDS;
 
-  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
-
   always @* begin
     clear_commands(rec, defaults);
 
-    case (ev_type)
-      `ERF_EV_BUDGET_CUT: begin
-        trace(`ERF_TRC_BUDGET);
-        end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
-      end
-
-      `ERF_EV_WR_DONE: begin
-        if (phase == `ERF_PHASE_WRITING) begin
-          if (ev_wr_ok && rec[`ERF_FREC_RAID_FINAL]) begin
-            end_job(`ERF_OUT_REBUILT, `ERF_RSN_NONE);
-          end else if (ev_wr_ok) begin
-            retry_write = retry_loaded;
-            end_job(`ERF_OUT_CORRECTED, `ERF_RSN_NONE);
-          end else begin
-            end_job(`ERF_OUT_DRAM_ERROR, `ERF_RSN_NONE);
-          end
+    if (is_budget_cut) begin
+      trace(`ERF_TRC_BUDGET);
+      end_job(`ERF_OUT_UNCORR, `ERF_RSN_BUDGET);
+    end else if (is_write_done) begin
+      if (in_writing) begin
+        if (ev_wr_ok && rec[`ERF_FREC_RAID_FINAL]) begin
+          end_job(`ERF_OUT_REBUILT, `ERF_RSN_NONE);
+        end else if (ev_wr_ok) begin
+          retry_write = retry_loaded;
+          end_job(`ERF_OUT_CORRECTED, `ERF_RSN_NONE);
+        end else begin
+          end_job(`ERF_OUT_DRAM_ERROR, `ERF_RSN_NONE);
         end
       end
-
-      `ERF_EV_KILL: begin
-        if ((phase == `ERF_PHASE_WAIT_BUF) || (phase == `ERF_PHASE_READING) || (phase == `ERF_PHASE_DECODING) ||
-            (phase == `ERF_PHASE_FITTING) || (phase == `ERF_PHASE_CALIBRATING) || (phase == `ERF_PHASE_WAIT_RAID) ||
-            (phase == `ERF_PHASE_RAID_WALK) || (phase == `ERF_PHASE_RAID_ROUND)) begin
-          trace(`ERF_TRC_ABANDONED);
-        end
-        end_job(ev_kill_abort ? `ERF_OUT_ABORTED : `ERF_OUT_TIMEOUT, `ERF_RSN_NONE);
+    end else if (is_kill) begin
+      if (in_active) begin
+        trace(`ERF_TRC_ABANDONED);
       end
-
-      `ERF_EV_CPL: begin
-        cpl_push = 1'b1;
-        act_cpl_done = 1'b1;
-      end
-
-      default: begin
-      end
-    endcase
+      end_job(ev_kill_abort ? `ERF_OUT_ABORTED : `ERF_OUT_TIMEOUT, `ERF_RSN_NONE);
+    end else if (is_completion) begin
+      cpl_push = 1'b1;
+      act_cpl_done = 1'b1;
+    end
   end
 
   // completion record, beat 0 in bits 63:0

@@ -3,7 +3,16 @@
 // for its next member as soon as its own member is folded or has failed, so one slot reads while the other decodes.
 // A member that fails twice ends the job, and once the walk is empty the rebuilt page is decoded from the accumulator.
 module erf_flow_decide_rebuild (
-    ev_type,
+    is_grant,
+    is_raid,
+    is_read_done,
+    is_decode,
+    in_wait_buf,
+    in_members,
+    in_wait_raid,
+    in_walk,
+    walk_fits,
+    other_decoding,
     ev_rd_status,
     ev_rd_slot,
     ev_dd_folded,
@@ -11,7 +20,6 @@ module erf_flow_decide_rebuild (
     grant_refused,
     rec,
     retry,
-    reads_used,
     retry_loaded,
     defaults,
     phase_next,
@@ -35,7 +43,16 @@ module erf_flow_decide_rebuild (
   localparam MEMBER_W = `ERF_MEMBER_W;
   localparam SLOT_W = `ERF_RSLOT_W;
 
-  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire is_grant;
+  input wire is_raid;
+  input wire is_read_done;
+  input wire is_decode;
+  input wire in_wait_buf;
+  input wire in_members;
+  input wire in_wait_raid;
+  input wire in_walk;
+  input wire walk_fits;
+  input wire other_decoding;
   input wire [`ERF_RDONE_W-1:0] ev_rd_status;
   input wire ev_rd_slot;
   input wire ev_dd_folded;
@@ -46,7 +63,6 @@ module erf_flow_decide_rebuild (
   input wire grant_refused;
   input wire [REC_W-1:0] rec;
   input wire [`ERF_OFFSETS_W-1:0] retry;
-  input wire [`ERF_BUDGET_W-1:0] reads_used;
   input wire retry_loaded;
   input wire [`ERF_DCMD_W-1:0] defaults;
   output wire [`ERF_PHASE_W-1:0] phase_next;
@@ -78,8 +94,6 @@ module erf_flow_decide_rebuild (
   assign commands = `ERF_DCMD_FIELDS;
   assign requests = `ERF_DREQ_FIELDS;
 
-  wire [`ERF_BUDGET_W-1:0] rec_budget = rec[`ERF_FREC_BUDGET];
-  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
 
   // landing slot of a read or decode result
   reg [SLOT_W-1:0] rd_slot;
@@ -312,24 +326,19 @@ module erf_flow_decide_rebuild (
   // a RAID unit answer: the rebuild's accumulator or a refusal, or the member for a slot
   task raid_event;
     input [`ERF_FRAID_W-1:`ERF_FRAID_PARITY] answer;
-    input [`ERF_PHASE_W-1:0] now;
-    input [`ERF_BUDGET_W-1:0] used;
-    input [`ERF_BUDGET_W-1:0] budget;
+    input waiting;
+    input walking;
+    input member_allowed;
+    input other_busy;
     input offsets_loaded;
     input [`ERF_OFFSETS_W-1:0] offsets;
     reg which;
     reg [SLOT_W-1:0] slot;
-    reg planned;
-    reg other_decoding;
     begin
       which = rec_next[`ERF_FREC_RAID_FILL];
-      slot = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
-      planned = which ? (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_PENDING) :
-          (rec_next[`ERF_FREC_RAID_STATE1] == `ERF_RSTATE_PENDING);
-      other_decoding = which ? (rec_next[`ERF_FREC_RAID_STATE0] == `ERF_RSTATE_DECODING) :
-          (rec_next[`ERF_FREC_RAID_STATE1] == `ERF_RSTATE_DECODING);
+      slot  = which ? rec_next[`ERF_FREC_RAID_SLOT1] : rec_next[`ERF_FREC_RAID_SLOT0];
       if (!answer[`ERF_FRAID_MEMBER]) begin
-        if (now == `ERF_PHASE_WAIT_RAID) begin
+        if (waiting) begin
           case (answer[`ERF_FRAID_ANSWER])
             `ERF_RA_READY: begin
               rec_next[`ERF_FREC_RAID_ACC] = answer[`ERF_FRAID_ACC];
@@ -349,14 +358,14 @@ module erf_flow_decide_rebuild (
             end
           endcase
         end
-      end else if (now == `ERF_PHASE_RAID_WALK) begin
+      end else if (walking) begin
         if (answer[`ERF_FRAID_NONE]) begin
           rec_next[`ERF_FREC_RAID_EMPTY] = 1'b1;
           slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_EMPTY;
-        end else if (!fits(used, {5'd0, planned} + 6'd1, budget)) begin
+        end else if (!member_allowed) begin
           // End the job here when no member decode is out, rather than through the settle step, to keep the
           // budget compare off the longer path into the generation update.
-          if (other_decoding) begin
+          if (other_busy) begin
             slot[`ERF_RSLOT_STATE]  = `ERF_RSTATE_LOST;
             slot[`ERF_RSLOT_FAILED] = 1'b1;
           end else begin
@@ -387,55 +396,45 @@ module erf_flow_decide_rebuild (
     rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
     dd_which = 1'b0;
 
-    case (ev_type)
-      `ERF_EV_GRANT: begin
-        if (phase == `ERF_PHASE_WAIT_BUF) begin
-          if (!grant_refused) begin
-            rec_next[`ERF_FREC_RAID_EMPTY] = 1'b0;
-            rec_next[`ERF_FREC_RAID_SLOT0] = {SLOT_W{1'b0}};
-            rec_next[`ERF_FREC_RAID_SLOT1] = {SLOT_W{1'b0}};
-            raid_settle;
-          end
+    if (is_grant) begin
+      if (in_wait_buf) begin
+        if (!grant_refused) begin
+          rec_next[`ERF_FREC_RAID_EMPTY] = 1'b0;
+          rec_next[`ERF_FREC_RAID_SLOT0] = {SLOT_W{1'b0}};
+          rec_next[`ERF_FREC_RAID_SLOT1] = {SLOT_W{1'b0}};
+          raid_settle;
         end
       end
-
-      `ERF_EV_RAID: begin
-        raid_event(ev_raid[`ERF_FRAID_W-1:`ERF_FRAID_PARITY], phase, reads_used, rec_budget, retry_loaded, retry);
-      end
-
-      `ERF_EV_RD_DONE: begin
-        if ((phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK)) begin
-          rd_slot = ev_rd_slot ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
-          if (rd_slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING) begin
-            if (ev_rd_status == `ERF_RDONE_OK) begin
-              rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_READ_IN;
-              raid_put(ev_rd_slot, rd_slot);
-            end else begin
-              raid_failed(ev_rd_slot);
-            end
-            raid_settle;
-          end
-        end
-      end
-
-      `ERF_EV_DECODE: begin
-        if ((phase == `ERF_PHASE_RAID_ROUND) || (phase == `ERF_PHASE_RAID_WALK)) begin
-          rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
-          dd_which = (rd_slot[`ERF_RSLOT_STATE] != `ERF_RSTATE_DECODING);
-          rd_slot  = dd_which ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
-          if (ev_dd_folded) begin
-            rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DONE;
-            raid_put(dd_which, rd_slot);
+    end else if (is_raid) begin
+      raid_event(ev_raid[`ERF_FRAID_W-1:`ERF_FRAID_PARITY], in_wait_raid, in_walk, walk_fits, other_decoding,
+                 retry_loaded, retry);
+    end else if (is_read_done) begin
+      if (in_members) begin
+        rd_slot = ev_rd_slot ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+        if (rd_slot[`ERF_RSLOT_STATE] == `ERF_RSTATE_READING) begin
+          if (ev_rd_status == `ERF_RDONE_OK) begin
+            rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_READ_IN;
+            raid_put(ev_rd_slot, rd_slot);
           end else begin
-            raid_failed(dd_which);
+            raid_failed(ev_rd_slot);
           end
           raid_settle;
         end
       end
-
-      default: begin
+    end else if (is_decode) begin
+      if (in_members) begin
+        rd_slot  = rec[`ERF_FREC_RAID_SLOT0];
+        dd_which = (rd_slot[`ERF_RSLOT_STATE] != `ERF_RSTATE_DECODING);
+        rd_slot  = dd_which ? rec[`ERF_FREC_RAID_SLOT1] : rec[`ERF_FREC_RAID_SLOT0];
+        if (ev_dd_folded) begin
+          rd_slot[`ERF_RSLOT_STATE] = `ERF_RSTATE_DONE;
+          raid_put(dd_which, rd_slot);
+        end else begin
+          raid_failed(dd_which);
+        end
+        raid_settle;
       end
-    endcase
+    end
   end
 
 endmodule

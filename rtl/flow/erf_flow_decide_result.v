@@ -3,7 +3,12 @@
 // target, and a first syndrome weight past the threshold escalates to RAID. The rebuilt page of a RAID step ends here
 // too, and its accumulator goes back to the RAID unit whatever the result.
 module erf_flow_decide_result (
-    ev_type,
+    is_llr,
+    is_decode,
+    is_bias,
+    in_calibrating,
+    in_decoding,
+    in_biasing,
     ev_ghost,
     ev_dd_converged,
     ev_dd_crc_ok,
@@ -32,7 +37,12 @@ module erf_flow_decide_result (
 
   localparam REC_W = `ERF_FREC_W;
 
-  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire is_llr;
+  input wire is_decode;
+  input wire is_bias;
+  input wire in_calibrating;
+  input wire in_decoding;
+  input wire in_biasing;
   input wire ev_ghost;
   input wire ev_dd_converged;
   input wire ev_dd_crc_ok;
@@ -71,7 +81,6 @@ module erf_flow_decide_result (
   assign bias_next = bias;
   assign requests = `ERF_DREQ_FIELDS;
 
-  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
 
   // a corrected page goes to the writer from its output slot
   task write_page;
@@ -88,55 +97,46 @@ module erf_flow_decide_result (
   always @* begin
     clear_commands(rec, defaults);
 
-    case (ev_type)
-      `ERF_EV_LLR: begin
-        if (phase == `ERF_PHASE_CALIBRATING) begin
-          trace(`ERF_TRC_CAL_OK);
-          rec_next[`ERF_FREC_CAL_VALID] = 1'b1;
-          start_decode(`ERF_LLR_CAL, rec[`ERF_FREC_TALLY_NEIGHBOR]);
-        end
+    if (is_llr) begin
+      if (in_calibrating) begin
+        trace(`ERF_TRC_CAL_OK);
+        rec_next[`ERF_FREC_CAL_VALID] = 1'b1;
+        start_decode(`ERF_LLR_CAL, rec[`ERF_FREC_TALLY_NEIGHBOR]);
       end
-
-      `ERF_EV_DECODE: begin
-        if (ev_ghost) begin
-          write = 1'b1;
-        end else if (phase == `ERF_PHASE_DECODING) begin
-          rec_next[`ERF_FREC_TALLY_VALID] = 1'b1;
-          if (rec[`ERF_FREC_RAID_FINAL]) begin
-            // rebuilt page
-            rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
-            raid_cmd = 1'b1;
-            raid_kind = `ERF_RC_RELEASE;
-            if (ev_dd_converged && ev_dd_crc_ok) begin
-              write_page(ev_dd_slot);
-            end else begin
-              trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
-              rec_next[`ERF_FREC_RAID_FINAL] = 1'b0;
-              take_target(rec[`ERF_FREC_FAIL_TGT]);
-            end
-          end else if (ev_dd_early) begin
-            trace(`ERF_TRC_EARLY_RAID);
-            escalate;
-          end else if (ev_dd_converged && ev_dd_crc_ok) begin
+    end else if (is_decode) begin
+      if (ev_ghost) begin
+        write = 1'b1;
+      end else if (in_decoding) begin
+        rec_next[`ERF_FREC_TALLY_VALID] = 1'b1;
+        if (rec[`ERF_FREC_RAID_FINAL]) begin
+          // rebuilt page
+          rec_next[`ERF_FREC_TALLY_VALID] = 1'b0;
+          raid_cmd = 1'b1;
+          raid_kind = `ERF_RC_RELEASE;
+          if (ev_dd_converged && ev_dd_crc_ok) begin
             write_page(ev_dd_slot);
           end else begin
             trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
-            rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_BIASING;
-            bias = 1'b1;
+            rec_next[`ERF_FREC_RAID_FINAL] = 1'b0;
+            take_target(rec[`ERF_FREC_FAIL_TGT]);
           end
+        end else if (ev_dd_early) begin
+          trace(`ERF_TRC_EARLY_RAID);
+          escalate;
+        end else if (ev_dd_converged && ev_dd_crc_ok) begin
+          write_page(ev_dd_slot);
+        end else begin
+          trace(ev_dd_converged ? `ERF_TRC_CRC_FAIL : `ERF_TRC_DECODE_FAIL);
+          rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_BIASING;
+          bias = 1'b1;
         end
       end
-
-      `ERF_EV_BIAS: begin
-        if (phase == `ERF_PHASE_BIASING) begin
-          rec_next[`ERF_FREC_OFFSETS] = ev_bias_offsets;
-          take_target(rec[`ERF_FREC_FAIL_TGT]);
-        end
+    end else if (is_bias) begin
+      if (in_biasing) begin
+        rec_next[`ERF_FREC_OFFSETS] = ev_bias_offsets;
+        take_target(rec[`ERF_FREC_FAIL_TGT]);
       end
-
-      default: begin
-      end
-    endcase
+    end
   end
 
 endmodule

@@ -3,7 +3,16 @@
 // results count arrivals until the step's reads are in, then start the fit, the decode or the next step. Packet errors
 // rerun the step once, and a failed or all-zero page escalates to the program's RAID step.
 module erf_flow_decide_step (
-    ev_type,
+    is_job,
+    is_step,
+    is_grant,
+    is_read_done,
+    is_fit,
+    in_step_wait,
+    in_wait_buf,
+    in_reading,
+    in_fitting,
+    rerun_fits,
     ev_job,
     ev_rd_status,
     ev_step_index,
@@ -36,7 +45,16 @@ module erf_flow_decide_step (
   localparam REC_W = `ERF_FREC_W;
   localparam OW = `ERF_OFFSET_W;
 
-  input wire [`ERF_EV_W-1:0] ev_type;
+  input wire is_job;
+  input wire is_step;
+  input wire is_grant;
+  input wire is_read_done;
+  input wire is_fit;
+  input wire in_step_wait;
+  input wire in_wait_buf;
+  input wire in_reading;
+  input wire in_fitting;
+  input wire rerun_fits;
   input wire [`ERF_FJOB_W-1:0] ev_job;
   input wire [`ERF_RDONE_W-1:0] ev_rd_status;
   input wire [`ERF_STEP_W-1:0] ev_step_index;
@@ -68,7 +86,6 @@ module erf_flow_decide_step (
   wire [`ERF_OP_W-1:0] opcode = rec[`ERF_FREC_OPCODE];
   wire [3:0] sweep_left = rec[`ERF_FREC_SWEEP_LEFT];
   wire [`ERF_BUDGET_W-1:0] rec_budget = rec[`ERF_FREC_BUDGET];
-  wire [`ERF_PHASE_W-1:0] phase = rec[`ERF_FREC_PHASE];
   wire [4:0] arrivals_next = rec[`ERF_FREC_ARRIVALS] + 5'd1;
   wire last_arrival = (arrivals_next == rec[`ERF_FREC_EXPECTED]);
 
@@ -358,8 +375,11 @@ module erf_flow_decide_step (
 
   // A short or long packet reruns the whole step once, in the buffers the step holds.
   task packet_error;
-    input [`ERF_BUDGET_W-1:0] used;
+    input rerun_allowed;
+    // stage 2 checks the rerun against the budget, so only the read count of a soft step is taken here
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [5:0] full;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       full = rec_next[`ERF_FREC_FULL];
       if (rec_next[`ERF_FREC_RERUN]) begin
@@ -375,7 +395,7 @@ module erf_flow_decide_step (
         take_target(rec_next[`ERF_FREC_FAIL_TGT]);
       end else begin
         trace(`ERF_TRC_PACKET_RERUN);
-        if (fits(used, full, rec_next[`ERF_FREC_BUDGET])) begin
+        if (rerun_allowed) begin
           rec_next[`ERF_FREC_RERUN] = 1'b1;
           rec_next[`ERF_FREC_FIRST] = 3'd0;
           rec_next[`ERF_FREC_CLEAR] = 1'b1;
@@ -399,104 +419,91 @@ module erf_flow_decide_step (
   always @* begin
     clear_commands(rec, defaults);
 
-    case (ev_type)
-      `ERF_EV_JOB: begin
-        rec_next = {REC_W{1'b0}};
-        rec_next[`ERF_FREC_TAG] = ev_job[`ERF_FJOB_TAG];
-        rec_next[`ERF_FREC_PROG] = ev_job[`ERF_FJOB_PROG];
-        rec_next[`ERF_FREC_CHAN] = ev_job[`ERF_FJOB_CHAN];
-        rec_next[`ERF_FREC_DIE] = ev_job[`ERF_FJOB_DIE];
-        rec_next[`ERF_FREC_PLANE] = ev_job[`ERF_FJOB_PLANE];
-        rec_next[`ERF_FREC_PTYPE] = ev_job[`ERF_FJOB_PTYPE];
-        rec_next[`ERF_FREC_BLOCK] = ev_job[`ERF_FJOB_BLOCK];
-        rec_next[`ERF_FREC_WL] = ev_job[`ERF_FJOB_WL];
-        rec_next[`ERF_FREC_BUDGET] = ev_job[`ERF_FJOB_BUDGET];
-        rec_next[`ERF_FREC_DEFECT] = ev_job[`ERF_FJOB_DEFECT];
-        rec_next[`ERF_FREC_DRAM] = ev_job[`ERF_FJOB_DRAM];
-        rec_next[`ERF_FREC_ACCEPT] = ev_job[`ERF_FJOB_ACCEPT];
-        act_start = 1'b1;
-        if (ev_job[`ERF_FJOB_BAD]) begin
-          bad_job = 1'b1;
-          end_job(`ERF_OUT_BAD_JOB, ev_job[`ERF_FJOB_REASON]);
-        end else begin
-          job_start = 1'b1;
-          rec_next[`ERF_FREC_STARTED] = 1'b1;
-          rec_next[`ERF_FREC_OFFSETS] = retry_loaded ? retry : {`ERF_OFFSETS_W{1'b0}};
-          start_step({`ERF_STEP_W{1'b0}}, fits({`ERF_BUDGET_W{1'b0}}, plan_count, ev_job[`ERF_FJOB_BUDGET]), step_word,
-                     step_ok, oset, plan_extend, plan_count[4:0], plan_full, plan_mask, {`ERF_BUDGET_W{1'b0}});
+    if (is_job) begin
+      rec_next = {REC_W{1'b0}};
+      rec_next[`ERF_FREC_TAG] = ev_job[`ERF_FJOB_TAG];
+      rec_next[`ERF_FREC_PROG] = ev_job[`ERF_FJOB_PROG];
+      rec_next[`ERF_FREC_CHAN] = ev_job[`ERF_FJOB_CHAN];
+      rec_next[`ERF_FREC_DIE] = ev_job[`ERF_FJOB_DIE];
+      rec_next[`ERF_FREC_PLANE] = ev_job[`ERF_FJOB_PLANE];
+      rec_next[`ERF_FREC_PTYPE] = ev_job[`ERF_FJOB_PTYPE];
+      rec_next[`ERF_FREC_BLOCK] = ev_job[`ERF_FJOB_BLOCK];
+      rec_next[`ERF_FREC_WL] = ev_job[`ERF_FJOB_WL];
+      rec_next[`ERF_FREC_BUDGET] = ev_job[`ERF_FJOB_BUDGET];
+      rec_next[`ERF_FREC_DEFECT] = ev_job[`ERF_FJOB_DEFECT];
+      rec_next[`ERF_FREC_DRAM] = ev_job[`ERF_FJOB_DRAM];
+      rec_next[`ERF_FREC_ACCEPT] = ev_job[`ERF_FJOB_ACCEPT];
+      act_start = 1'b1;
+      if (ev_job[`ERF_FJOB_BAD]) begin
+        bad_job = 1'b1;
+        end_job(`ERF_OUT_BAD_JOB, ev_job[`ERF_FJOB_REASON]);
+      end else begin
+        job_start = 1'b1;
+        rec_next[`ERF_FREC_STARTED] = 1'b1;
+        rec_next[`ERF_FREC_OFFSETS] = retry_loaded ? retry : {`ERF_OFFSETS_W{1'b0}};
+        start_step({`ERF_STEP_W{1'b0}}, fits({`ERF_BUDGET_W{1'b0}}, plan_count, ev_job[`ERF_FJOB_BUDGET]), step_word,
+                   step_ok, oset, plan_extend, plan_count[4:0], plan_full, plan_mask, {`ERF_BUDGET_W{1'b0}});
+      end
+    end else if (is_step) begin
+      if (in_step_wait) begin
+        start_step(ev_step_index, fits(reads_used, plan_count, rec_budget), step_word, step_ok, oset, plan_extend,
+                   plan_count[4:0], plan_full, plan_mask, reads_used);
+      end
+    end else if (is_grant) begin
+      if (in_wait_buf) begin
+        if (!grant_refused) begin
+          post_reads;
         end
       end
-
-      `ERF_EV_STEP: begin
-        if (phase == `ERF_PHASE_STEP_WAIT) begin
-          start_step(ev_step_index, fits(reads_used, plan_count, rec_budget), step_word, step_ok, oset, plan_extend,
-                     plan_count[4:0], plan_full, plan_mask, reads_used);
-        end
-      end
-
-      `ERF_EV_GRANT: begin
-        if (phase == `ERF_PHASE_WAIT_BUF) begin
-          if (!grant_refused) begin
-            post_reads;
+    end else if (is_read_done) begin
+      if (in_reading) begin
+        case (ev_rd_status)
+          `ERF_RDONE_OK: begin
+            rec_next[`ERF_FREC_ARRIVALS] = arrivals_next;
+            if (last_arrival) begin
+              case (opcode)
+                `ERF_OP_SWEEP: begin
+                  fit_request = 1'b1;
+                  rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_FITTING;
+                end
+                `ERF_OP_NEIGHBOR: begin
+                  trace(`ERF_TRC_READ_OK);
+                  take_target(step_after(rec[`ERF_FREC_STEP]));
+                end
+                default: begin
+                  decode_step;
+                end
+              endcase
+            end
           end
-        end
-      end
-
-      `ERF_EV_RD_DONE: begin
-        if (phase == `ERF_PHASE_READING) begin
-          case (ev_rd_status)
-            `ERF_RDONE_OK: begin
-              rec_next[`ERF_FREC_ARRIVALS] = arrivals_next;
-              if (last_arrival) begin
-                case (opcode)
-                  `ERF_OP_SWEEP: begin
-                    fit_request = 1'b1;
-                    rec_next[`ERF_FREC_PHASE] = `ERF_PHASE_FITTING;
-                  end
-                  `ERF_OP_NEIGHBOR: begin
-                    trace(`ERF_TRC_READ_OK);
-                    take_target(step_after(rec[`ERF_FREC_STEP]));
-                  end
-                  default: begin
-                    decode_step;
-                  end
-                endcase
-              end
-            end
-            `ERF_RDONE_SHORT, `ERF_RDONE_LONG: begin
-              packet_error(reads_used);
-            end
-            `ERF_RDONE_ERASED: begin
-              trace(`ERF_TRC_ERASED);
-              end_job(`ERF_OUT_ERASED, `ERF_RSN_NONE);
-            end
-            `ERF_RDONE_ALL_ZERO: begin
-              trace(`ERF_TRC_ALL_ZERO);
+          `ERF_RDONE_SHORT, `ERF_RDONE_LONG: begin
+            packet_error(rerun_fits);
+          end
+          `ERF_RDONE_ERASED: begin
+            trace(`ERF_TRC_ERASED);
+            end_job(`ERF_OUT_ERASED, `ERF_RSN_NONE);
+          end
+          `ERF_RDONE_ALL_ZERO: begin
+            trace(`ERF_TRC_ALL_ZERO);
+            escalate;
+          end
+          default: begin
+            trace(`ERF_TRC_FAIL_STATUS);
+            // a neighbor read is not a read of the job's page, so its failure takes the failure target
+            if (opcode == `ERF_OP_NEIGHBOR) begin
+              leave_step;
+              take_target(rec[`ERF_FREC_FAIL_TGT]);
+            end else begin
               escalate;
             end
-            default: begin
-              trace(`ERF_TRC_FAIL_STATUS);
-              // a neighbor read is not a read of the job's page, so its failure takes the failure target
-              if (opcode == `ERF_OP_NEIGHBOR) begin
-                leave_step;
-                take_target(rec[`ERF_FREC_FAIL_TGT]);
-              end else begin
-                escalate;
-              end
-            end
-          endcase
-        end
+          end
+        endcase
       end
-
-      `ERF_EV_FIT: begin
-        if (phase == `ERF_PHASE_FITTING) begin
-          sweep_fitted(ev_fit_offset, ev_fit_edge);
-        end
+    end else if (is_fit) begin
+      if (in_fitting) begin
+        sweep_fitted(ev_fit_offset, ev_fit_edge);
       end
-
-      default: begin
-      end
-    endcase
+    end
   end
 
 endmodule

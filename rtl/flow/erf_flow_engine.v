@@ -162,6 +162,7 @@ module erf_flow_engine (
 
   `include "erf_defs.vh"
   `include "erf_flow_defs.vh"
+  `include "erf_flow_decide_defs.vh"
 
   parameter CONTEXTS = 32;
   parameter SOFT_BITS = 3;
@@ -362,8 +363,10 @@ module erf_flow_engine (
   wire [`ERF_EV_W-1:0] p2_type;
   wire p3_valid;
   wire [`ERF_EV_W-1:0] p3_type;
+  wire [`ERF_DKIND_W-1:0] p3_kind;
   wire [CTX_W-1:0] p3_ctx;
   wire [G-1:0] p3_gen;
+  wire [G-1:0] p3_gen_stepped;
   wire p3_ghost;
   wire [PAY_W-1:0] p3_payload;
   wire [REC_W-1:0] p3_rec;
@@ -419,8 +422,10 @@ module erf_flow_engine (
       .p2_type       (p2_type),
       .p3_valid      (p3_valid),
       .p3_type       (p3_type),
+      .p3_kind       (p3_kind),
       .p3_ctx        (p3_ctx),
       .p3_gen        (p3_gen),
+      .p3_gen_stepped(p3_gen_stepped),
       .p3_ghost      (p3_ghost),
       .p3_payload    (p3_payload),
       .p3_rec        (p3_rec),
@@ -537,8 +542,9 @@ module erf_flow_engine (
 
   erf_flow_decide u_decide (
       .ev_valid         (p3_valid),
-      .ev_type          (p3_type),
+      .ev_kind          (p3_kind),
       .ev_gen           (p3_gen),
+      .ev_gen_stepped   (p3_gen_stepped),
       .ev_ghost         (p3_ghost),
       .ev_job           (d_job),
       .ev_rd_status     (d_rd_status),

@@ -1,8 +1,8 @@
 // Stages 1 and 2 of the step engine: table reads, table values and the step's read plan.
 // Stage 1 reads the context record, the program RAM for job and step events and the retry-state RAM for jobs and
 // stripe members. Stage 2 takes the RAM data, checks the step word, plans the step's reads, finds the program's first
-// RAID step and picks the context's read count, and registers all of it for the decision stage. It also drops a budget
-// cut that finds no running job with reads out.
+// RAID step, picks the context's read count and decodes the event's kind, and registers all of it for the decision
+// stage. It also drops a budget cut that finds no running job with reads out.
 module erf_flow_engine_fetch (
     clk,
     rst,
@@ -35,8 +35,10 @@ module erf_flow_engine_fetch (
     p2_type,
     p3_valid,
     p3_type,
+    p3_kind,
     p3_ctx,
     p3_gen,
+    p3_gen_stepped,
     p3_ghost,
     p3_payload,
     p3_rec,
@@ -55,6 +57,7 @@ module erf_flow_engine_fetch (
 
   `include "erf_defs.vh"
   `include "erf_flow_defs.vh"
+  `include "erf_flow_decide_defs.vh"
 
   parameter CONTEXTS = 32;
   parameter SOFT_BITS = 3;
@@ -101,8 +104,10 @@ module erf_flow_engine_fetch (
   output reg [`ERF_EV_W-1:0] p2_type;
   output reg p3_valid;
   output reg [`ERF_EV_W-1:0] p3_type;
+  output reg [`ERF_DKIND_W-1:0] p3_kind;
   output reg [CTX_W-1:0] p3_ctx;
   output reg [G-1:0] p3_gen;
+  output reg [G-1:0] p3_gen_stepped;
   output reg p3_ghost;
   output reg [PAY_W-1:0] p3_payload;
   output reg [REC_W-1:0] p3_rec;
@@ -253,6 +258,20 @@ module erf_flow_engine_fetch (
   wire [`ERF_PHASE_W-1:0] p2_phase = rec_rd_data[`ERF_FREC_PHASE];
   wire p2_reads_out = (p2_phase == `ERF_PHASE_READING) || (p2_phase == `ERF_PHASE_RAID_ROUND);
   wire p2_cut_dropped = (p2_type == `ERF_EV_BUDGET_CUT) && !(p2_running && p2_reads_out);
+  wire [`ERF_EV_W-1:0] p2_type_kept = p2_cut_dropped ? `ERF_EV_NONE : p2_type;
+
+  // event kind for the decision stage
+  // The piece selects and event tests of stage 3 fan out to hundreds of record and command bits, so we decode them
+  // here from the same event, record and read count that stage 3 receives.
+  wire [`ERF_DKIND_W-1:0] p2_kind;
+
+  erf_flow_decide_kind u_kind (
+      .ev_type   (p2_type_kept),
+      .ev_ghost  (p2_ghost),
+      .rec       (rec_rd_data),
+      .reads_used(p2_used),
+      .kind      (p2_kind)
+  );
 
   always @(posedge clk) begin
     if (rst) begin
@@ -260,9 +279,11 @@ module erf_flow_engine_fetch (
     end else begin
       p3_valid <= p2_valid;
     end
-    p3_type <= p2_cut_dropped ? `ERF_EV_NONE : p2_type;
+    p3_type <= p2_type_kept;
+    p3_kind <= p2_kind;
     p3_ctx <= p2_ctx;
     p3_gen <= p2_gen;
+    p3_gen_stepped <= p2_gen + {{(G - 1) {1'b0}}, 1'b1};
     p3_ghost <= p2_ghost;
     p3_payload <= p2_payload;
     p3_rec <= rec_rd_data;

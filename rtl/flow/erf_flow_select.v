@@ -566,7 +566,7 @@ module erf_flow_select (
 
       // the head register loads exactly when the queue pops or its head is empty
       wire load = !queue_valid[a] || queue_pop[a];
-      wire [CTX_W-1:0] ctx_ahead = load ? next_ctx : head_ctx[SOURCE];
+      wire fresh_ahead = load ? (next_ctx == unlock_ctx) : (head_ctx[SOURCE] == unlock_ctx);
       wire match_ahead = load ? (next_gen == next_current_gen) : head_match[SOURCE];
       wire stepped_ahead = load ? (next_gen_before == next_current_gen) : (head_gen_before == head_current_gen[SOURCE]);
 
@@ -582,7 +582,7 @@ module erf_flow_select (
         end else begin
           match_reg   <= match_ahead;
           stepped_reg <= stepped_ahead;
-          fresh_reg   <= unlock_valid && (ctx_ahead == unlock_ctx);
+          fresh_reg   <= unlock_valid && fresh_ahead;
         end
       end
 
