@@ -33,6 +33,8 @@ The modules are:
      - step engine, wiring its three stage modules together
    * - ``erf_flow_engine_fetch``
      - engine stages 1 and 2: context record RAM, table reads, step word check, read plan, budget-cut check
+   * - ``erf_flow_decide_kind``
+     - event kind for the decision stage: type flags, owning piece, phase tests and budget checks, decoded in stage 2
    * - ``erf_flow_decide``
      - engine stage 3, the decision: picks the record and commands of one of its four pieces
    * - ``erf_flow_decide_step``
@@ -223,7 +225,7 @@ The engine is four stages after the selection register:
    * - 2
      - t + 2
      - RAM data arrives; mux the offset set and the context's read count, check the step word, plan the step's reads,
-       register all of it
+       decode the event's kind, register all of it
    * - 3
      - t + 3
      - decide: new record and commands
@@ -233,9 +235,18 @@ The engine is four stages after the selection register:
 
 Because the lock is held from selection to stage 4, two events of one context are never in flight, and the record read
 in stage 1 always sees the previous write. Events of different contexts enter every cycle. The widest combinational
-steps are the 32-way read-count mux (in stage 2, registered before the budget compare) and the 128-way offset-set mux
-(also stage 2). Each event queue holds its head in a register, so the lock is set from a registered context and the
-selection never runs through a read of the ring. The timing figures of the unit are in the timing document.
+steps are the 32-way read-count mux and the 128-way offset-set mux, both in stage 2. Each event queue holds its head in
+a register, so the lock is set from a registered context and the selection never runs through a read of the ring. The
+timing figures of the unit are in the timing document.
+
+Stage 2 also decodes the event for the decision stage (``erf_flow_decide_kind``) and registers the result beside the
+event as flags. The flags are a one-hot copy of the event type, the piece that owns the event, the record write, the
+phase tests that the pieces make, the grant and decode-count tests, whether the other landing buffer of a rebuild
+decodes, and the budget checks of a buffer grant, a packet rerun and the next stripe member. The stepped generation is
+added in stage 2 too. Every flag is a function of the event, the record and the read count that stage 3 receives, so
+the decision is the same as when stage 3 made these tests itself. They used to be the first steps of its longest paths,
+and their nets fan out to hundreds of record and command bits. The budget check of a step start stays in stage 3,
+because the step's read count is planned late in stage 2.
 
 A budget cut with the current generation gets one more check, in stage 2. The issuer cuts a group only while the step
 that posted it still waits for reads, so a cut must find the job past its job event, not yet ended, and in the reading
@@ -275,7 +286,8 @@ changes of the piece that owns the event:
      - ``erf_flow_decide_end``
 
 ``erf_flow_decide`` builds the default commands from the record once and hands them to every piece. It also records
-a buffer grant, with the second budget check, and the two pieces that take grants work on the granted record. The
+a buffer grant, with the second budget check from stage 2, and the two pieces that take grants work on the granted
+record. The
 reading-step piece returns a whole record and command vector, because a job event fills every field. The other pieces
 return only what they change: the decode-result piece six record fields and four commands, the rebuild piece the phase,
 the decoded flag and the RAID fields of the record with a full command vector, and the job-end piece three commands.
@@ -288,10 +300,12 @@ counts, giving buffers back, the decode start, the trace entries, the step targe
 piece raises a request only where its later steps leave that exit's fields alone, so the fixed order gives the record
 that running the exits in place would give. An event adds at most two trace entries (a packet rerun that the budget
 then refuses), and the trace count saturates at 255. A decode result is counted straight from the event and the phase
-(the context's own decode, or a stripe member while a rebuild walks or runs a round), which keeps that test off the pieces.
+(the context's own decode, or a stripe member while a rebuild walks or runs a round), which keeps that test off the
+pieces.
 
 The pieces include one file, ``erf_flow_decide_common.vh``, for the command registers, the request registers and the
-small tasks that set them. ``erf_flow_decide_defs.vh`` gives the field order of the command and request vectors once.
+small tasks that set them. ``erf_flow_decide_defs.vh`` gives the field order of the command and request vectors and
+the bits of the event's kind once.
 Commands that no piece changes (the iteration limit, the accumulator, the fit step and the write generation) come
 straight from the record or the event in ``erf_flow_decide``.
 

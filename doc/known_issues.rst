@@ -22,19 +22,18 @@ Targets and sign-off
      - best figure
      - state
    * - Timing at 450 MHz with ideal wires (``make synth``)
-     - worst endpoint -231 ps in the run after the release (best -8 ps), layout estimate met by 14 ps
+     - worst endpoint -73 ps, total negative slack -91 ps (best -8 ps), layout estimate met by 35 ps
        (``make synth-full``)
-     - Missed. In the run of the RTL after the release the three worst endpoints of the flow sequencer are bits of the
-       next generation of engine stage 4, reached from stage 3's event type through the decision stage (-231 ps, 22
-       cells). The same path had -48 ps in the release run. The total negative slack went from -290 ps to -1,225 ps,
-       and the reports do not name the other failing endpoints. The sequencer synthesized alone at full size
-       (``make synth-unit``), with its own units kept apart, met on this path by 61 ps and failed only at a queue
-       head's registered generation check, by 31 ps. Before, the event selection had three attempts, which
-       took its old worst path from -155 ps to a positive slack. Every other unit meets. The timing document, section
-       Paths that still miss, gives the path and a next step. Figures move by up to about 150 ps between runs of
-       nearly identical RTL.
+     - Missed. The decision stage of the flow sequencer's engine now starts from flags that stage 2 decodes, which took
+       the generation path of the run after the release from -231 ps (total -1,225 ps) off the three worst endpoints
+       of the sequencer. The three worst are now in the event selection, from the read pointer of the intake's job
+       FIFO through the job's lock check and the source arbiter into a queue's behind pointer (-73 ps) and count
+       (-4 ps). Before, the event selection had three attempts, which took its old worst path from -155 ps to a
+       positive slack, and a head register for the job's context, tried once more, made the selection worse. Every
+       other unit meets. The timing document, section Paths that still miss, gives the path and the next steps.
+       Figures move by up to about 150 ps between runs of nearly identical RTL.
    * - Fast-corner hold margin
-     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 6.77 ps in ``erf_flow_seq``
+     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 7.47 ps in ``erf_flow_seq``
        (``make pnr-erf_flow_seq``)
      - Met, but thin.
    * - Sign-off after the release

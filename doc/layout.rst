@@ -250,8 +250,8 @@ buffers of the repairs, without fill. Slacks are in ps, after extraction of the 
 are wall-clock seconds on a shared machine, on four threads for the release run and on three for the two later runs,
 which also shared the machine with more jobs, so their times are not comparable with the others. Every unit routes with
 no DRC violation and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no
-timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 502,018 cells, 123 RAM
-macros and 102,339 um\ :sup:`2` of cell and macro area.
+timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 500,327 cells, 123 RAM
+macros and 102,253 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -413,22 +413,25 @@ macros and 102,339 um\ :sup:`2` of cell and macro area.
      - 167
      - equal (22)
    * - ``erf_flow_seq``
-     - 158,443
+     - 156,752
      - 22
-     - 24,134
-     - 146
-     - 38.4
-     - 507
-     - 6.77
+     - 24,048
+     - 58
+     - 40.6
+     - 454
+     - 7.47
      - 0
      - 0
-     - 619
-     - equal (125)
+     - 433
+     - equal (70)
 
 The tightest figures are the hold slacks at the fast corner (2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``,
-6.77 ps in ``erf_flow_seq`` and 7.36 ps in ``erf_ldpc_dec``) and the setup slack of the flow sequencer at the slow
-corner (146 ps). Against the release run, the flow sequencer grew by 4,610 cells and lost 10 ps of setup slack at the
-slow corner and 0.89 ps of hold slack at the fast one, with the settings of that run unchanged.
+7.36 ps in ``erf_ldpc_dec`` and 7.47 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
+corner (58 ps). Against the release run, the flow sequencer grew by 2,919 cells and lost 98 ps of setup slack at the
+slow corner and 0.19 ps of hold slack at the fast one, with the settings of that run unchanged. Its row comes from the
+run on the RTL that decodes the engine's event kind in stage 2. In that run the worst setup endpoint at the slow corner
+is the ``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit that the change does
+not touch. The run before the change gave 158,443 cells, 146 ps and 6.77 ps.
 
 The decoder and the flow sequencer closed only with the settings of their own described under Macro pin edges. In
 attempt 3 of both units nearly all of the violations lay on M4 within 0.5 um of a macro pin edge. In the decoder they
@@ -507,8 +510,8 @@ In attempt 3 of the decoder the power grid also left two short rail pieces in on
 straps, so a cell placed on them would have had no supply. With the rows out of the channels no such rail is left in
 either unit.
 
-At gate level the netlist of ``erf_top`` (358,760 cells at CIRC 64), synthesized from the current RTL by
-``pnr-synth-top``, passed both tests. The reset test checked 2,010 samples of the control outputs with no unknown value
+At gate level the netlist of ``erf_top`` (358,760 cells at CIRC 64), synthesized by ``pnr-synth-top`` from the RTL
+before the flow engine's event kind moved to stage 2, passed both tests. They have not been run on the newer RTL. The reset test checked 2,010 samples of the control outputs with no unknown value
 and read both registers as expected. The top-level test ran four jobs to completion with 2,251 checks and no error.
 
 The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,311 cells, 192 ``fakeregfile_32x46`` tiles, from

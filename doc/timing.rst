@@ -15,7 +15,8 @@ to find paths that would be hard to close in layout.
 After a run of ``make synth``, ``make timing-doc`` rewrites the results and the list of timing exceptions below from
 that run's reports and from the SDC, so every figure in them comes from one run. The paths we fixed are kept by hand.
 The results below come from ``make synth-full``, the part of ``make synth`` that synthesizes ``erf_top``, run on the
-RTL after the release, with its changes to the flow sequencer and the output buffer.
+RTL after the release, with its changes to the flow sequencer and the output buffer and with the event's kind decoded
+in engine stage 2 of the flow sequencer.
 
 .. begin generated part
 .. Written by syn/timing_doc.py (make timing-doc) from one synthesis run and syn/erf.sdc. Edit the script, not
@@ -42,113 +43,112 @@ of ``erf_top``, and the slack is that of its worst endpoint with ideal clocks an
      - 2,761
      - 406
      - 0
-     - 185
-     - ``u_axi/awaddr_reg[39]$_SDFFE_PP0P_/D``
+     - 237
+     - ``u_axi/awaddr_reg[0]$_SDFFE_PP0P_/D``
    * - ``u_cal``
      - ``erf_thr_cal``
-     - 19,395
-     - 3,327
+     - 19,612
+     - 3,337
      - 6
-     - 189
+     - 180
      - ``u_cal/u_llr.count_zeros_reg[16]$_DFF_P_/D``
    * - ``u_cpl``
      - ``erf_cpl``
-     - 2,053
-     - 675
+     - 2,064
+     - 676
      - 6
-     - 149
+     - 106
      - ``u_cpl/latency_reg[31]$_SDFFE_PP0P_/D``
    * - ``u_dec``
      - ``erf_ldpc_dec``
-     - 230,140
-     - 78,025
+     - 230,110
+     - 77,999
      - 237
-     - 152
-     - ``u_dec/u_code_table.u_pass2_ram.g_flops.rdata_reg[5]$_DFFE_PP_/D``
+     - 148
+     - ``u_dec/u_code_table.u_pass2_ram.g_flops.rdata_reg[4]$_DFFE_PP_/D``
    * - ``u_flow``
      - ``erf_flow_seq``
-     - 118,378
-     - 20,629
+     - 117,651
+     - 20,554
      - 22
-     - -231
-     - ``u_flow/u_engine.u_act.p4_gen_next[7]$_DFF_P_/D``
+     - -73
+     - ``u_flow/u_select.g_queue[5].u_queue.behind_reg$_SDFFE_PP0P_/D``
    * - ``u_intake``
      - ``erf_intake``
-     - 3,010
+     - 2,996
      - 418
      - 0
-     - 803
-     - ``u_intake/fa_word[0]$_DFFE_PP_/D``
+     - 773
+     - ``u_intake/fa_half$_DFFE_PP_/D``
    * - ``u_issue``
      - ``erf_read_issue``
-     - 32,452
-     - 4,653
+     - 32,578
+     - 4,667
      - 0
-     - 61
-     - ``u_issue/u_arb.mask_reg[25]$_SDFFE_PP1P_/D``
+     - 85
+     - ``u_issue/u_arb.mask_reg[31]$_SDFFE_PP1P_/D``
    * - ``u_llr``
      - ``erf_llr_map``
-     - 72,838
-     - 15,123
+     - 72,441
+     - 15,138
      - 2
-     - 354
-     - ``u_llr/t2_ones_reg[274]$_DFFE_PP_/D``
+     - 441
+     - ``u_llr/tally_cells_reg[10][14]$_DFFE_PP_/D``
    * - ``u_obuf``
      - ``erf_obuf``
-     - 6,138
-     - 3,688
+     - 6,083
+     - 3,677
      - 8
-     - 980
-     - ``u_obuf/col_index_reg[2]$_SDFFE_PP0P_/D``
+     - 1,151
+     - ``u_obuf/u_crc.stage1_partial_reg[227]$_SDFFE_PP0P_/D``
    * - ``u_raid``
      - ``erf_raid``
-     - 57,237
-     - 13,733
+     - 58,154
+     - 13,782
      - 16
-     - 302
-     - ``u_raid/u_map.g_member[3].u_entries.g_flops.rdata_reg[8]$_DFFE_PP_/D``
+     - 162
+     - ``u_raid/rank_reg[26][3]$_SDFFE_PP0P_/D``
    * - ``u_regs``
      - ``erf_regs``
-     - 1,417
-     - 196
+     - 1,425
+     - 198
      - 0
-     - 447
-     - ``u_regs/abort_tag_reg[7]$_SDFFE_PP0P_/D``
+     - 351
+     - ``u_regs/cap_reg[14][0]$_SDFFE_PP0P_/D``
    * - ``u_soft``
      - ``erf_soft_asm``
-     - 20,808
-     - 36,036
+     - 21,538
+     - 36,085
      - 12
-     - 655
-     - ``u_soft/written_reg[3][17]$_SDFF_PP0_/D``
+     - 651
+     - ``u_soft/written_reg[0][16]$_SDFF_PP0_/D``
    * - ``u_stats``
      - ``erf_stats``
-     - 7,228
-     - 1,011
+     - 7,125
+     - 1,009
      - 0
      - 145
-     - ``u_stats/stall_step_reg[30]$_SDFF_PP0_/D``
+     - ``u_stats/iter_step_reg[30]$_SDFF_PP0_/D``
    * - (top)
      - ``erf_top``
-     - 99
+     - 95
      - 8
      - 0
      - -
      -
    * - total
      -
-     - 573,954
-     - 177,928
+     - 574,633
+     - 177,953
      - 309
-     - -231
-     - ``u_flow/u_engine.u_act.p4_gen_next[7]$_DFF_P_/D``
+     - -73
+     - ``u_flow/u_select.g_queue[5].u_queue.behind_reg$_SDFFE_PP0P_/D``
 
 The RAM macros are 24 fakeram7_128x64, 14 fakeram7_256x256, 12 fakeram_32x46, 9 fakeram_64x20, 141 fakeregfile_128x64,
-109 fakeregfile_32x46. The design holds 128,742 registers. The layout estimate meets the 2,222 ps clock by 14 ps, and
-its latest path runs from ``u_llr/g_defect[1].u_ram.g_macros.read_reg$_DFF_P_/QN`` to
-``u_llr/t2_ones_reg[645]$_DFFE_PP_/D``.
-With ideal clocks and wires by fan-out, before any repair, the worst slack is -231 ps and the total negative slack
--1,225 ps.
+109 fakeregfile_32x46. The design holds 128,784 registers. The layout estimate meets the 2,222 ps clock by 35 ps, and
+its latest path runs from ``u_flow/u_engine.u_act.p4_ctx[3]$_DFF_P_/QN`` to ``u_issue/slots_used_reg[1]$_SDFF_PP0_/D``.
+With ideal clocks and wires by fan-out, before any repair, the worst slack is -73 ps and the total negative slack -91
+ps.
 
 Timing exceptions
 -----------------
@@ -303,6 +303,22 @@ the unit.
        the stop, as before. The outstanding counts and the slot count now take the grant as the last choice between a
        count and its increment, because the chosen channel's credit through the arbiter into these adders showed up
        once the stop was off the path.
+   * - ``u_flow`` event type of engine stage 3 through the decision stage into the next generation of stage 4
+     - -231
+     - -73
+     - Stage 2 decodes the event for the decision stage and registers it beside the event as flags: the event type
+       one-hot, the piece that owns the event, the record write, the phase tests of the pieces, and the budget checks
+       of a grant, a packet rerun and the next stripe member. The stepped generation is added in stage 2 as well, so
+       ``act_gen_inc`` only chooses between two registered values. The flags are functions of the event, record and
+       read count that stage 3 receives, so every decision and its cycle are unchanged. Both figures are from full
+       runs, and the after figure is the worst endpoint of ``u_flow``, now in the event selection.
+   * - ``u_flow`` context generations through the source arbiter and a queue's pop into the registered unlock match
+       of a queue head (``fresh_reg``)
+     - -200
+     - -73
+     - This path came up in a full run once the budget checks had moved to stage 2. The next head and the present
+       head are now compared with the unlocked context separately, and the pop only chooses between the two results.
+       The after figure is the worst endpoint of ``u_flow``, and this endpoint is not among its three worst.
    * - ``u_flow`` ``s_job_tvalid`` to the free context pick in ``erf_flow_intake``
      - not measured
      - not measured
@@ -341,12 +357,12 @@ and the decoder's address path fails again.
 Paths that still miss
 ---------------------
 
-These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 14 ps. The slack is
+These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 35 ps. The slack is
 that of the run in the results above. The best slack is the best seen over the runs made while fixing these paths.
 Figures of one path move by up to about 150 ps between runs whose RTL differs only in other units, so a single run
-decides little. A full run reports only the three worst endpoints of each unit, and in the run above all three of
-``u_flow`` are bits of the next generation of stage 4. The total negative slack of -1,225 ps shows that other
-endpoints fail as well, but the reports do not name them, so the slack of the two older rows in this run is not known.
+decides little. A full run reports only the three worst endpoints of each unit. In the run above they are the behind
+pointer and two count bits of the same queue. They add up to -80 ps of the total negative slack of -91 ps, so the
+endpoints that the reports do not name fail by 11 ps in all.
 
 .. list-table::
    :header-rows: 1
@@ -355,42 +371,79 @@ endpoints fail as well, but the reports do not name them, so the slack of the tw
      - slack (ps)
      - best slack (ps)
      - file
-   * - event type of stage 3 through the decision stage into the next generation of stage 4 (``u_flow``,
-       ``p4_gen_next[7]``, ``[6]`` and ``[5]``)
-     - -231, -223, -172
-     - -48 (release run)
-     - ``rtl/flow/erf_flow_decide.v``, ``rtl/flow/erf_flow_engine_act.v``
    * - read pointer of the flow intake's job FIFO through the source arbiter and a queue's next head into that
        queue's registered generation check (``u_flow``)
      - not among the three worst of ``u_flow``
      - -8
      - ``rtl/flow/erf_flow_select.v``
-   * - the same start as the row above into a queue's behind pointer (``u_flow``)
-     - not among the three worst of ``u_flow``
+   * - the same start as the row above into a queue's behind pointer and count (``u_flow``, ``g_queue[5]``)
+     - -73, -4, -4
      - -36 (release run)
      - ``rtl/flow/erf_flow_queue.v``
 
-The generation path has 22 cells from ``p3_type`` in ``erf_flow_engine_fetch`` to ``p4_gen_next`` in
-``erf_flow_engine_act``. Five of its nets drive 129, 125, 56, 60 and 71 loads and take about 1.3 ns of the path's
-2.39 ns, and the first two of them follow the event type directly. The path ends in the choice of ``act_gen_inc`` and
-the generation's increment. Since the release two changes lie on it. Stage 2 now writes ``ERF_EV_NONE`` into ``p3_type``
-for a dropped budget cut, and the decision stage sends member reads and decodes to the rebuild piece in the walk phase
-as well as in a round, where the rebuild piece itself was reworked for the landing-buffer refill. The run does not tell
-which of them costs the 183 ps. Registering the decode of the event type in stage 2 beside ``p3_type``, so that the
-decision stage starts from one-hot flops, would be the next step. It has not been tried.
+The generation path of the run after the release had 22 cells from ``p3_type`` in ``erf_flow_engine_fetch`` to
+``p4_gen_next`` in ``erf_flow_engine_act``. Five of its nets drove 129, 125, 56, 60 and 71 loads and took about 1.3 ns
+of the path's 2.39 ns. The first two followed the event type directly, and the other three were the piece selects of
+the decision stage. The path ended in the choice of ``act_gen_inc`` and the generation's increment. The full runs made
+while moving the decode to stage 2 gave these worst endpoints, each on the RTL of the step before the next:
 
-The sequencer synthesized alone at full size (``make synth-unit UNIT=erf_flow_seq PARAMS="CIRC=256 CONTEXTS=32
-SOFT_BITS=3 STRIPE_MAX=31"``) keeps its own units apart, where the full run flattens them inside ``u_flow``. In that run
-the same endpoint met by 61 ps, on a path from the stage-3 record rather than the event type, and the only failing
-endpoint was the registered generation check of a queue head (the second row) at -31 ps, with a layout estimate met by
-3 ps. The generation path therefore failed only in the run where synthesis optimized the engine together with the rest
-of the sequencer.
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - worst slack (ps)
+     - total negative slack (ps)
+     - worst endpoint, and where its path starts
+   * - after the release
+     - -231
+     - -1,225
+     - ``p4_gen_next[7]``, from the event type of stage 3
+   * - type flags, piece selects, record write and stepped generation from stage 2
+     - -116
+     - -998
+     - phase of the stage-4 record, from the record's budget through the grant's budget check
+   * - the grant's budget check in stage 2
+     - -85
+     - -4,906
+     - ``p4_decode_reads[1]``, from the record's budget through the next stripe member's budget check
+   * - the phase tests, the rerun's and the stripe member's budget checks in stage 2
+     - -200
+     - -2,991
+     - a queue head's ``fresh_reg`` in the selection, from a context generation
+   * - the unlock match chosen by the pop (results above)
+     - -73
+     - -91
+     - a queue's behind pointer, from the job FIFO's read pointer
+
+A further run kept the context of the head job in a head register of the intake's queue, so that the job's lock check
+starts from flops. It gave -160 ps and a total of -10,931 ps at the head register of another queue, reached from a
+context generation through the grant's check in the same cycle, the source arbiter and the pop, and its layout estimate
+was met by 2 ps. We dropped that change, and the RTL of the results above does not have it.
+
+The decision stage after the change was proved equal to the one before it for every input, with the miter of
+``dv/formal/erf_flow_decide_equiv.sby`` (``dv/formal/erf_flow_decide_equiv.sh``, reference the commit before the
+change). A wrapper forms the event's kind from the event type as stage 2 does. The same miter failed, as it should, on a
+copy in which the decode-count flag ignored the stale-result bit. The completion logs of thirteen top-level tests that
+load the sequencer most (24 runs, among them ``top_many_jobs``, ``top_raid_full_load`` and ``top_packet_errors``) were
+identical before and after the change, times, records and latencies included.
+
+Before the change, the sequencer synthesized alone at full size (``make synth-unit UNIT=erf_flow_seq
+PARAMS="CIRC=256 CONTEXTS=32 SOFT_BITS=3 STRIPE_MAX=31"``), which keeps its own units apart where the full run flattens
+them inside ``u_flow``, met on the generation path by 61 ps, and its only failing endpoint was the registered
+generation check of a queue head (the first row) at -31 ps, with a layout estimate met by 3 ps. On the RTL of the
+results above the same run meets with 74 ps to spare and no negative slack, and its layout estimate is met by 12 ps.
+Its worst endpoint is the one-hot head of the allocator's request order, reached from the ``dec_buf_active`` input.
+The engine's worst endpoint there is a phase bit of the stage-4 record at 112 ps, and the selection's is a queue count
+at 109 ps, reached from the job FIFO's read pointer.
 
 The high-fanout nets count unbuffered in this timing. At ``CIRC`` 64 the synthesis of the sequencer alone
 (``make pnr-erf_flow_seq``, inputs at 30 percent of the clock) had 1.8 ps to spare at its worst endpoint, a bit of
-the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. The synthesis of the whole
+the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. On the RTL of the results above
+the same synthesis has 9.1 ps to spare, at the count of the allocator's request order, reached from the
+``dec_buf_active`` input, and the routed sequencer meets setup at the slow corner by 58 ps, at the ``commit_ok`` output
+(the layout document, section Results). The synthesis of the whole
 ``erf_top`` at ``CIRC`` 64 (``make pnr-synth-top``) met the layout estimate by 1 ps and had a worst slack of -128 ps
-at the registered generation check of a queue head, the endpoint of the second row.
+at the registered generation check of a queue head, the endpoint of the first row.
 
 The event selection path used to run from a queue head through the generation and lock checks and the source arbiter
 into the pop of another queue. The queues write every accepted event to their ring at once and keep only the checked
@@ -403,12 +456,14 @@ endpoint of the design was the lock set at selection, at -8 ps with 27 cells. In
 the registered generation check itself, at -83 ps with 29 cells from the job FIFO's read pointer: the job's lock check
 and the source arbiter decide the pop, the pop picks the queue's next head, and the next head's generation is compared.
 Taking the next head from the ring's following entry without waiting for the pop, and registering the lock check of the
-job and grant heads in the same way, would be the next steps. These were not tried.
+job and grant heads in the same way, would be the next steps. A head register for the job's context alone was tried
+once and dropped, as described above, and the rest were not tried.
 
 The issuer path through ``rg_valid`` to the arbiter mask showed -47 ps in the run after the stop was fixed and met by
-34 ps in the release run, where the worst endpoint of ``u_issue`` was a channel count. In the run above it is again the
-worst endpoint of ``u_issue``, reached from ``p4_valid`` of the flow's engine stage 4, and meets by 61 ps. The allocator
-path is among the paths we fixed above.
+34 ps in the release run, where the worst endpoint of ``u_issue`` was a channel count. In the run after the release it
+was again the worst endpoint of ``u_issue``, reached from ``p4_valid`` of the flow's engine stage 4, and met by 61 ps.
+In the run above the worst endpoint of ``u_issue`` is the arbiter mask again, reached from a channel count, and meets
+by 85 ps. The allocator path is among the paths we fixed above.
 
 Hard decoder
 ------------

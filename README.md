@@ -184,12 +184,12 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
 | latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
-| full-size synthesis, ASAP7 slow corner | 573,954 cells, 177,928 um2, 309 RAM macros | | `make synth-full` |
-| clock, layout estimate of synthesis | 450 MHz met by 14 ps | 450 MHz | `make synth-full` |
-| clock, ideal wires before repair | worst endpoint -231 ps (flow sequencer's decision stage into the next generation of stage 4), every other unit met | no negative slack (missed) | `make synth-full` |
-| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 502,018 cells, 123 RAM macros, 102,339 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
-| worst slack over the units, slow corner (WC) | setup 146 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
-| worst slack over the units, fast corner (BC) | setup 507 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| full-size synthesis, ASAP7 slow corner | 574,633 cells, 177,953 um2, 309 RAM macros | | `make synth-full` |
+| clock, layout estimate of synthesis | 450 MHz met by 35 ps | 450 MHz | `make synth-full` |
+| clock, ideal wires before repair | worst endpoint -73 ps (flow sequencer's event selection, from the job FIFO into a queue's behind pointer), total negative slack -91 ps, every other unit met | no negative slack (missed) | `make synth-full` |
+| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 500,327 cells, 123 RAM macros, 102,253 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
+| worst slack over the units, slow corner (WC) | setup 58 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| worst slack over the units, fast corner (BC) | setup 454 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
 | routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
 | synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
 
