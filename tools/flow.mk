@@ -255,13 +255,15 @@ synth-hd:
 # decoder tests on their seeds, and coverage_report.py reads the merged data per unit
 
 COV_DIR := $(BUILD)/coverage
-COV_UNITS := flow io soft cal ldpc raid bus top common
+COV_UNITS := flow io soft cal ldpc raid bus top common hd
 COV_LIMIT := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
-# The known-failing tests stay out, since a failed run fails the report. The hard decoder's block tests stay out
-# until its own units join COV_UNITS with their cover points, because three Verilator builds of its core at CIRC 64,
-# 128 and 256 would add about a quarter hour of CPU time to every run.
-COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING) hd_%,$(TOP_TESTS)) $(filter ldpc_dec%,$(UNIT_TESTS))
+# The known-failing tests stay out, since a failed run fails the report. Of the hard decoder's tests only the block
+# tests at CIRC 64 run, all in one Verilator build, because each build of its core at 128 or 256 would add minutes of
+# CPU time to every run and reach no line that CIRC 64 misses.
+HD_COVERAGE_TESTS = $(foreach t,$(filter hd_top_%,$(TOP_TESTS)),$(if $(filter CIRC=64,$($(t)_PARAMS)),$(t)))
+COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING),$(filter-out hd_%,$(TOP_TESTS)) $(HD_COVERAGE_TESTS)) \
+  $(filter ldpc_dec%,$(UNIT_TESTS))
 
 # Lint messages are the lint target's business, so here they are printed and do not stop the build. Runs start
 # from zero rather than a random state, because Verilator gives $past the current value in the first cycle, which
