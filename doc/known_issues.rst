@@ -153,10 +153,15 @@ are met. Its closure is partly done, so the items below are open.
        5e-3, where belief propagation on the same hard decisions still decodes every codeword. Latency is not measured
        for frames that wait behind another frame.
    * - Coverage
-     - The block's units are not in ``make coverage``, and its block tests stay out of the coverage runs
-       (``tools/flow.mk``) to save three Verilator builds. One hand run of the block tests under the coverage build
-       reached 658 of 668 lines and 194 of 200 branches of ``rtl/hd``, and missed the core checker's cover point of a
-       start in the cycle after a done.
+     - ``make coverage`` reports ``rtl/hd`` as the unit ``hd`` from the block tests at ``CIRC`` 64, all in one
+       Verilator build. The unit tests and the sizes 128 and 256 stay out of it. One run of the block's part of the
+       target gave 606 of 606 lines and 184 of 186 branches after the exclusions (632 of 642 and 187 of 192 before
+       them) and hit 34 of the 35 cover points. The exclusions, each with its reason in
+       ``dv/coverage_exclusions.txt``, are the constant functions of the count tree, the column table's zero read
+       past the table on the core and APB ports, which neither port can address, and the core checker's start in the
+       cycle after a done, which the frame buffers never allow. Two branch arms stay missed although a legal input
+       reaches them. ``BEATS`` saturates at 0xFFFF only in a packet of 65,535 beats, and a statistics counter
+       saturates only after 2^32 events, both far longer than a test.
    * - Proofs
      - ``make formal-hd_frames`` proves the frame buffers' ring of roles at CIRC 64 without a depth bound, with the
        arrays left out and the syndrome weight free: each role holds one frame and each buffer one role, the roles

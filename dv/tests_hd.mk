@@ -111,6 +111,8 @@ $(eval $(call hd_top_test,hd_top_hd5_reset_out,reset_out,$(HD_GAPPED) RESET_AT=o
 $(eval $(call hd_top_test,hd_top_hd5_reset_out_streaming,reset_out,$(HD_STREAMING) RESET_AT=out,1,64))
 $(eval $(call hd_top_test,hd_top_hd5_reset_random,reset_out,$(HD_GAPPED) RESET_AT=random,1 2 3,64))
 $(eval $(call hd_top_test,hd_top_reset_registers,reset_registers,$(HD_GAPPED) RESET_AT=random,1 2 3,64))
+# reset with the ring of frame buffers full behind a slow consumer, then with a frame in the core
+$(eval $(call hd_top_test,hd_top_reset_roles,reset_roles,IN_GAP=0 OUT_READY=10,1 2,64))
 
 # random traffic, and input and core busy on different frames with the output always ready
 $(eval $(call hd_top_test,hd_top_random,random,$(HD_GAPPED),1 2 3,64))

@@ -143,6 +143,12 @@ module erf_hd_core_checker #(
   cover property (@(posedge clk) disable iff (rst) core_done && core_stop == `ERF_HD_STOP_CAP && core_zero == 1'b0);
   cover property (@(posedge clk) disable iff (rst) core_done ##1 core_start);
 
+  // reset with a frame in the core
+  logic live;
+  always_ff @(posedge clk) live <= !rst;
+
+  cover property (@(posedge clk) rst && live && open);
+
 endmodule
 
 bind erf_hd_core erf_hd_core_checker #(

@@ -257,6 +257,26 @@ module erf_hd_frames_checker #(
   assert property (@(posedge clk) disable iff (rst) out_leave |-> frames_inside > $countones(busy))
   else $error("erf_hd_frames: a frame left that was not inside");
 
+  // cover points: the ring full, frames that skip the core for each reason, a frame waiting on a busy core and the
+  // earliest next start after a done
+  cover property (@(posedge clk) disable iff (rst) &busy);
+  cover property (@(posedge clk) disable iff (rst) drain_take && drain_record[`ERF_HD_DRAIN_LENGTH]);
+  cover property (@(posedge clk) disable iff (rst) drain_take && drain_record[`ERF_HD_DRAIN_ERASED]);
+  cover property (@(posedge clk) disable iff (rst) drain_take && drain_record[`ERF_HD_DRAIN_ALL_ZERO]);
+  cover property (@(posedge clk) disable iff (rst) drain_take && !drain_record[`ERF_HD_DRAIN_DECODED] &&
+                  drain_record[`ERF_HD_DRAIN_W_IN] == '0);
+  cover property (@(posedge clk) disable iff (rst) wait_busy && decode_busy && !decode_done);
+  cover property (@(posedge clk) disable iff (rst) core_done ##2 core_start);
+
+  // Reset with a frame in each role. These sample reset as it arrives, so they have no disable condition, and live
+  // keeps the first reset after time zero out.
+  logic live;
+  always_ff @(posedge clk) live <= !rst;
+
+  for (genvar r = 0; r < ROLES; r++) begin : g_reset_role
+    cover property (@(posedge clk) rst && live && busy[r]);
+  end
+
 endmodule
 
 bind erf_hd_frames erf_hd_frames_checker #(

@@ -115,6 +115,10 @@ module erf_hd_in_checker #(
                    |=> ##1 ev_dropped)
   else $error("erf_hd_in: beat outside a packet not counted as dropped");
 
+  // cover points: a new packet held back for lack of a free buffer, and a closing first beat held in stage A
+  cover property (@(posedge clk) disable iff (!active) enable && !open && s_cw_tvalid && !s_cw_tready && !fill_free);
+  cover property (@(posedge clk) disable iff (!active) valid_a && !exit_a);
+
 endmodule
 
 bind erf_hd_in erf_hd_in_checker #(

@@ -115,6 +115,9 @@ module erf_hd_out_checker #(
   assert property (@(posedge clk) disable iff (rst) m_cw_tvalid && m_cw_tlast |-> status_held)
   else $error("erf_hd_out: last beat offered before its status record");
 
+  // cover point: reads of the drain buffer held back because the output FIFO is spoken for
+  cover property (@(posedge clk) disable iff (rst) active && !issue);
+
 endmodule
 
 bind erf_hd_out erf_hd_out_checker #(

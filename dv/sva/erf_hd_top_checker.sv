@@ -143,6 +143,24 @@ module erf_hd_top_checker #(
     $error("first-beat flag %b on output beat %0d", m_cw_tuser[0], out_count_reg);
   end
 
+  // cover points: every outcome and stop rule of the status record, and backpressure on both streams
+  wire leave = !rst && m_cw_tvalid && m_cw_tready && m_cw_tlast;
+  wire [2:0] leave_outcome = m_cw_tuser[19:17];
+  wire [1:0] leave_stop = m_cw_tuser[21:20];
+
+  for (genvar o = 0; o < 7; o++) begin : g_outcome
+    cover property (@(posedge clk) disable iff (!checking) leave && leave_outcome == 3'(o));
+  end
+
+  for (genvar s = 0; s < 4; s++) begin : g_stop
+    cover property (@(posedge clk) disable iff (!checking) leave && leave_stop == 2'(s));
+  end
+
+  cover property (@(posedge clk) disable iff (!checking) !rst && s_cw_tvalid && !s_cw_tready);
+  cover property (@(posedge clk) disable iff (!checking) !rst && m_cw_tvalid && !m_cw_tready && !m_cw_tuser[0] &&
+                  !m_cw_tlast);
+  cover property (@(posedge clk) disable iff (!checking) !rst && m_cw_tvalid && !m_cw_tready && m_cw_tlast);
+
 endmodule
 
 bind erf_hd_top erf_hd_top_checker #(

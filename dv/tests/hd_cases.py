@@ -422,6 +422,25 @@ def case_reset_registers(b):
     b.check()
 
 
+def case_reset_roles(b):
+    b.load()
+    for _ in range(5):
+        b.packet(b.noisy(0.003))
+    b.actions.append(("reset",))
+    b.apb(st.CODE_VALID, 1)
+    b.apb(st.CTRL, 1)
+    b.packet(b.noisy(0.03))
+    b.apb(st.ERASED_LIMIT, 0x100)
+    b.apb(st.ZERO_LIMIT, 0x100)
+    b.apb(st.ITER_CAP, 12)
+    b.actions.append(("reset",))
+    b.apb(st.CODE_VALID, 1)
+    b.apb(st.CTRL, 1)
+    b.packet(b.noisy(0.002))
+    b.packet(b.word())
+    b.check()
+
+
 def _last_step_at_cap(block):
     frames = [p.frame for p in block.outputs]
     return len(frames) == 2 and all(
@@ -437,6 +456,7 @@ CASES.update({
     "busy": (64, case_busy),
     "line_rate_clean_c256": (256, case_line_rate_clean),
     "reset_registers": (64, case_reset_registers),
+    "reset_roles": (64, case_reset_roles),
 })
 
 PURPOSE.update({
@@ -446,6 +466,8 @@ PURPOSE.update({
     "busy": lambda b: len(b.outputs) == 48 and sum(r.iterations >= 2 for r in _records(b)) >= 24,
     "line_rate_clean_c256": lambda b: all(r.outcome == hd.CLEAN for r in _records(b)),
     "reset_registers": lambda b: len(_records(b, 0)) == 3 and len(_records(b, 3)) == 2,
+    "reset_roles": lambda b: len(_records(b, 0)) == 5 and [r.outcome for r in _records(b, 1)] == [hd.UNCORRECTABLE]
+    and [r.outcome for r in _records(b, 2)] == [hd.CORRECTED, hd.CLEAN],
 })
 
 def write_lines(path, lines):
