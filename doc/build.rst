@@ -47,8 +47,8 @@ Targets
      - one run, for example ``make sim-ram_sp_asap7-2``, which prints its result line but leaves the verdict to the
        targets above
    * - ``make coverage``
-     - runs every top-level test and the decoder tests with line, branch and cover-point coverage, and checks each
-       unit against 90% (see below)
+     - runs every top-level test, the decoder tests and the hard decoder's block tests at ``CIRC`` 64 with line,
+       branch and cover-point coverage, and checks each unit against 90% (see below)
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
    * - ``make hd-targets``
@@ -303,7 +303,8 @@ Coverage
 
 Coverage is measured in Verilator, because the simulator counts none. Each testbench is built once per parameter set
 with line, branch and user coverage and with assertions on, and every top-level test and every decoder test runs on
-its seeds from a random start state. The runs write ``build/coverage/runs/NAME-SEED.dat``, which are merged into
+its seeds from a random start state. Of the hard decoder's tests, the block tests at ``CIRC`` 64 run, all in one
+build. Its procedural code is the same at every size, and each build at 128 or 256 would cost minutes. The runs write ``build/coverage/runs/NAME-SEED.dat``, which are merged into
 ``build/coverage/merged.dat``, and the report in ``build/coverage/report.txt`` gives lines and branches of each unit
 under ``rtl/``. A branch arm counts as taken if any instance took it.
 
@@ -312,12 +313,18 @@ The target fails if a unit is under 90% of its lines or of its branches, if a ru
 testbench or the checkers is never hit, or if an exclusion matches nothing. Exclusions are listed in
 ``dv/coverage_exclusions.txt``, one file and line range per row with its reason. Most rows leave out constant
 functions that run while the design elaborates. A row on a checker line leaves out a cover point that no input can
-reach, and the report still lists that point with its reason. The one such row is the decode result held back by a
-full result queue in the flow sequencer's selection checker, whose reason is given there.
+reach, and the report still lists that point with its reason. There are two such rows, the decode result held back
+by a full result queue in the flow sequencer's selection checker and the hard decoder core's start in the cycle after a
+done, which the frame buffers never allow. Their reasons are given there.
 
 The last full run of ``make coverage``, 122 runs in that run of ``.ci/run``, gave these figures. Every unit passed,
-and 10 of the 11 cover points were hit, the eleventh being the excluded one above. The hard decoder's units are not in
-the report yet (see the known issues).
+and 10 of the 11 cover points were hit, the eleventh being the excluded one above. That run came before the hard
+decoder joined. Its row comes from a later run of its part alone, 45 runs of the block tests, which hit 34 of its 35
+cover points, the 35th being the excluded core start above::
+
+    make -j2 coverage COV_UNITS=hd 'COVERAGE_TESTS=$(HD_COVERAGE_TESTS)'
+
+Such a partial run fails only because the exclusions of the other units then match nothing.
 
 .. list-table::
    :header-rows: 1
@@ -349,12 +356,17 @@ the report yet (see the known issues).
    * - common blocks (``rtl/common``)
      - 104 of 105 (99.0%)
      - 39 of 42 (92.9%)
+   * - hard decoder (``rtl/hd``)
+     - 606 of 606 (100%)
+     - 184 of 186 (98.9%)
 
 The flow sequencer's branches are closest to the limit. Each parameter set of the tests is a build of its own, and the
 Verilator builds take most of the time, while the runs took about a tenth of it. Dropping every seed but the first would
 lose one line block of the intake and save little, so the target keeps all seeds. A run with ``make -j3 coverage`` on a
 busy machine used 2,970 CPU seconds in 66 minutes, so we expect about 7 minutes with ``-j8`` on an idle one. That figure
-is an estimate and was not measured.
+is an estimate and was not measured. The hard decoder adds one build, which took 400 CPU seconds on a busy machine, and
+45 runs of 35 CPU seconds in all, the longest 2.6 seconds. We expect that to add about a minute to ``.ci/run`` on 8
+cores, which was not measured either.
 
 Formal proofs
 -------------

@@ -77,7 +77,7 @@ The repository holds a second block, `erf_hd_top`, the main read path's hard LDP
 codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
 uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new. Its targets are measured and met
-(below), and its frame buffers' ring of roles is proved. Its units are not yet in the coverage report, it is
+(below), its frame buffers' ring of roles is proved, and `make coverage` reports it as the unit `hd`. It is
 synthesized at full size (`make synth-hd`) but not laid out, and its other proofs are open
 ([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
 
