@@ -317,14 +317,11 @@ reach, and the report still lists that point with its reason. There are two such
 by a full result queue in the flow sequencer's selection checker and the hard decoder core's start in the cycle after a
 done, which the frame buffers never allow. Their reasons are given there.
 
-The last full run of ``make coverage``, 122 runs in that run of ``.ci/run``, gave these figures. Every unit passed,
-and 10 of the 11 cover points were hit, the eleventh being the excluded one above. That run came before the hard
-decoder joined. Its row comes from a later run of its part alone, 45 runs of the block tests, which hit 34 of its 35
-cover points, the 35th being the excluded core start above::
+The last full run of ``make coverage``, 167 runs with ``make -j2 coverage``, gave these figures. Every unit passed,
+and 44 of the 46 cover points were hit, the other two being the excluded ones above. The hard decoder's part can also
+run alone, and then fails only because the exclusions of the other units match nothing::
 
     make -j2 coverage COV_UNITS=hd 'COVERAGE_TESTS=$(HD_COVERAGE_TESTS)'
-
-Such a partial run fails only because the exclusions of the other units then match nothing.
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +352,7 @@ Such a partial run fails only because the exclusions of the other units then mat
      - 190 of 196 (96.9%)
    * - common blocks (``rtl/common``)
      - 104 of 105 (99.0%)
-     - 39 of 42 (92.9%)
+     - 40 of 42 (95.2%)
    * - hard decoder (``rtl/hd``)
      - 606 of 606 (100%)
      - 184 of 186 (98.9%)
@@ -366,7 +363,8 @@ lose one line block of the intake and save little, so the target keeps all seeds
 busy machine used 2,970 CPU seconds in 66 minutes, so we expect about 7 minutes with ``-j8`` on an idle one. That figure
 is an estimate and was not measured. The hard decoder adds one build, which took 400 CPU seconds on a busy machine, and
 45 runs of 35 CPU seconds in all, the longest 2.6 seconds. We expect that to add about a minute to ``.ci/run`` on 8
-cores, which was not measured either.
+cores, which was not measured either. The full run above took 72 minutes and 7,520 CPU seconds with ``-j2`` on a machine
+that other jobs kept busy.
 
 Formal proofs
 -------------
