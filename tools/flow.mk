@@ -259,9 +259,11 @@ COV_UNITS := flow io soft cal ldpc raid bus top common hd
 COV_LIMIT := 90
 COV_EXCLUSIONS := dv/coverage_exclusions.txt
 # The known-failing tests stay out, since a failed run fails the report. Of the hard decoder's tests only the block
-# tests at CIRC 64 run, all in one Verilator build, because each build of its core at 128 or 256 would add minutes of
-# CPU time to every run and reach no line that CIRC 64 misses.
-HD_COVERAGE_TESTS = $(foreach t,$(filter hd_top_%,$(TOP_TESTS)),$(if $(filter CIRC=64,$($(t)_PARAMS)),$(t)))
+# tests at CIRC 64 without macros run, all in one Verilator build, because each other build of its core would add
+# minutes of CPU time to every run and reach no line of rtl/hd that this one misses. A test of the macro build would
+# also share this build's key, which tells macro builds apart by the top's list only.
+hd_coverage_test = $(if $(filter CIRC=64,$($(1)_PARAMS)),$(if $(filter $(HD_ASAP7_LIST),$($(1)_FILES)),,$(1)))
+HD_COVERAGE_TESTS = $(foreach t,$(filter hd_top_%,$(TOP_TESTS)),$(call hd_coverage_test,$(t)))
 COVERAGE_TESTS = $(filter-out $(KNOWN_FAILING),$(filter-out hd_%,$(TOP_TESTS)) $(HD_COVERAGE_TESTS)) \
   $(filter ldpc_dec%,$(UNIT_TESTS))
 
