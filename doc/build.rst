@@ -6,9 +6,9 @@ ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``to
 versions and which tool runs each step.
 
 Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
-mutants`` with one job per core, and the mutants of every unit but the hard decoder's are part of it. The whole run is meant to take about half an
-hour on 8 cores. One run of ``.ci/run`` on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8
-seconds on 8 cores.
+mutants`` with one job per core. The whole run is meant to take about half an hour on 8 cores. One run of ``.ci/run``
+on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8 seconds on 8 cores. That run left out the
+hard decoder's mutants, which took 1 minute 16 seconds alone with two jobs and were not timed within ``.ci/run``.
 
 Targets
 -------
@@ -47,8 +47,8 @@ Targets
      - one run, for example ``make sim-ram_sp_asap7-2``, which prints its result line but leaves the verdict to the
        targets above
    * - ``make coverage``
-     - runs every top-level test and the decoder tests with line, branch and cover-point coverage, and checks each
-       unit against 90% (see below)
+     - runs every top-level test, the decoder tests and the hard decoder's block tests at ``CIRC`` 64 with line,
+       branch and cover-point coverage, and checks each unit against 90% (see below)
    * - ``make formal``
      - proves the properties in ``dv/formal`` (see below)
    * - ``make hd-targets``
@@ -310,7 +310,8 @@ Coverage
 
 Coverage is measured in Verilator, because the simulator counts none. Each testbench is built once per parameter set
 with line, branch and user coverage and with assertions on, and every top-level test and every decoder test runs on
-its seeds from a random start state. The runs write ``build/coverage/runs/NAME-SEED.dat``, which are merged into
+its seeds from a random start state. Of the hard decoder's tests, the block tests at ``CIRC`` 64 run, all in one
+build. Its procedural code is the same at every size, and each build at 128 or 256 would cost minutes. The runs write ``build/coverage/runs/NAME-SEED.dat``, which are merged into
 ``build/coverage/merged.dat``, and the report in ``build/coverage/report.txt`` gives lines and branches of each unit
 under ``rtl/``. A branch arm counts as taken if any instance took it.
 
@@ -319,12 +320,15 @@ The target fails if a unit is under 90% of its lines or of its branches, if a ru
 testbench or the checkers is never hit, or if an exclusion matches nothing. Exclusions are listed in
 ``dv/coverage_exclusions.txt``, one file and line range per row with its reason. Most rows leave out constant
 functions that run while the design elaborates. A row on a checker line leaves out a cover point that no input can
-reach, and the report still lists that point with its reason. The one such row is the decode result held back by a
-full result queue in the flow sequencer's selection checker, whose reason is given there.
+reach, and the report still lists that point with its reason. There are two such rows, the decode result held back
+by a full result queue in the flow sequencer's selection checker and the hard decoder core's start in the cycle after a
+done, which the frame buffers never allow. Their reasons are given there.
 
-The last full run of ``make coverage``, 122 runs in that run of ``.ci/run``, gave these figures. Every unit passed,
-and 10 of the 11 cover points were hit, the eleventh being the excluded one above. The hard decoder's units are not in
-the report yet (see the known issues).
+The last full run of ``make coverage``, 167 runs with ``make -j2 coverage``, gave these figures. Every unit passed,
+and 44 of the 46 cover points were hit, the other two being the excluded ones above. The hard decoder's part can also
+run alone, and then fails only because the exclusions of the other units match nothing::
+
+    make -j2 coverage COV_UNITS=hd 'COVERAGE_TESTS=$(HD_COVERAGE_TESTS)'
 
 .. list-table::
    :header-rows: 1
@@ -355,13 +359,19 @@ the report yet (see the known issues).
      - 190 of 196 (96.9%)
    * - common blocks (``rtl/common``)
      - 104 of 105 (99.0%)
-     - 39 of 42 (92.9%)
+     - 40 of 42 (95.2%)
+   * - hard decoder (``rtl/hd``)
+     - 606 of 606 (100%)
+     - 184 of 186 (98.9%)
 
 The flow sequencer's branches are closest to the limit. Each parameter set of the tests is a build of its own, and the
 Verilator builds take most of the time, while the runs took about a tenth of it. Dropping every seed but the first would
 lose one line block of the intake and save little, so the target keeps all seeds. A run with ``make -j3 coverage`` on a
 busy machine used 2,970 CPU seconds in 66 minutes, so we expect about 7 minutes with ``-j8`` on an idle one. That figure
-is an estimate and was not measured.
+is an estimate and was not measured. The hard decoder adds one build, which took 400 CPU seconds on a busy machine, and
+45 runs of 35 CPU seconds in all, the longest 2.6 seconds. We expect that to add about a minute to ``.ci/run`` on 8
+cores, which was not measured either. The full run above took 72 minutes and 7,520 CPU seconds with ``-j2`` on a machine
+that other jobs kept busy.
 
 Formal proofs
 -------------
@@ -425,6 +435,23 @@ every task ends in PASS, so a time-out or an undecided induction fails.
        roles keep ring order, every frame handed over is drained exactly once, in handover order and from the buffer
        it was filled in, the fill, core and output ports reach the buffer of the frame in their role, and the core
        starts only on the frame entering decode
+     - PDR, unbounded
+   * - ``erf_hd_order``
+     - the whole hard decoder at CIRC 64, arrays, tables, registers and datapaths left out
+     - every output packet carries the tag of the input packet of the same number since reset, so between resets no
+       packet is lost, duplicated, invented or reordered, and each unit on the way holds one packet at most
+     - k-induction, depth 10
+   * - ``erf_hd_commit``
+     - ``erf_hd_core`` at CIRC 64, datapath left out
+     - once the control has seen the commit that left the syndrome zero, neither the commit strobe nor the decision
+       write fires and the syndrome stays zero until the next frame is loaded, and the frame reports the zero stop
+       with weight 0
+     - PDR, unbounded
+   * - ``erf_hd_freeze``
+     - the whole hard decoder at CIRC 64, cut as for ``erf_hd_order`` and with the output unit and the core's syndrome
+       register left out too
+     - from the zero stop of a frame until the drain role releases its buffer, neither the core nor the input writes
+       that buffer
      - PDR, unbounded
 
 The issuer's proof assumes what the intake guarantees: a busy tag is released with the channel of its table entry,
@@ -520,6 +547,83 @@ In the copy whose drain ignores a busy drain role, the drain handshake assertion
    * - drain role never released
      - drain count, drain buffer
 
+The hard decoder's order proof takes the whole block and cuts out what the tags never pass through. The registers, the
+column table, the frame buffer arrays, the popcounts, the core's select, flip, merge, syndrome and count stages and the
+output's difference counts are black boxes whose outputs take any value in any cycle. The arrival classes, the arrival
+weight and the CRC verdict are cut free as well. So settings may change at any time, a frame may skip the core or enter
+it, and the core may stop after any step. No assumption constrains a cut output, and the ports are free once the first
+reset is over, including later resets. The wrapper numbers packets at the ports from reset: an accepted beat with the
+first-beat flag starts one, and an output beat with ``TLAST`` ends one. It keeps the tag of each open packet by number
+and asserts that every output packet carries the tag of the input packet of its number and never leaves with no packet
+open. To make this inductive it also asserts where each open packet is held (the input's stage A, receive and closing
+slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO), that each of these
+holds one packet at most with the tag of its number, and how the output's credit count, CRC stages and last beats line
+up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in under a minute. A
+reach task of 48 steps covers the input's three places held at once (step 5), a closing packet behind full wait, decode
+and output roles (step 12), and a packet leaving (step 44). ``erf_hd_order_checker`` asserts the same property in every
+block test, for every packet rather than by induction, and also that no more than seven packets are open.
+
+The zero-commit proof takes ``erf_hd_core`` with its select, flip and merge stages and its weight count as black
+boxes, so the flips, merged rows, new decisions, no-progress flag and final count are free. The control and the
+syndrome register with its zero test are kept, and the start, cap, schedule, table entries and read data are free
+inputs. One syndrome bit, chosen freely, stands for all. A reach task covers a zero stop with its done (step 9) and
+the next load (step 10). ``erf_hd_commit_checker`` asserts the same in every core and block test, on the whole
+syndrome.
+
+The decisions of a frame live in its buffer, which the core writes through ``core_wr_en`` and the input through the
+fill port. ``erf_hd_freeze`` follows the buffer from the zero stop of its frame, as the core's control sees it, until
+the drain role releases it, and asserts that neither port writes it in between. It takes the whole block cut as for
+the order proof, with the output unit cut as well, so the drain handshake and the release come at any time, and with
+the syndrome register cut, so the control may see a zero stop after any step. The ports are free after reset. A reach
+task covers such a release (step 44). ``erf_hd_freeze_checker`` asserts the same in every block test.
+
+The three proofs were run on copies of the repository with one fault planted each. Every copy failed its proof but one
+of ``erf_hd_freeze``, noted below. Three of the four order faults failed only in the induction step, because no packet
+leaves within the 10 cycles of the base case. These runs report the failed assertions and then end as errors, because
+the solver closes while the induction trace is read out. Two of those faults were shown to be real in block tests. The
+third is probably unreachable, so it shows only that the supporting assertions notice it. The zero-commit and freeze
+proofs map their memories to flops before the solver runs, because PDR's trace cannot be converted while a memory's
+initial words have no names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - proof result
+     - block test
+   * - ``hand_ready`` without the free wait role
+     - ``erf_hd_order`` fails at step 7 from reset, on the count of frames in the wait role
+     - not run
+   * - the output's status record taken at the drain handshake instead of the last read
+     - ``erf_hd_order`` fails in induction, on the tag of the record between the last read and the verdict
+     - ``hd_top_outcomes_streaming`` fails on the order checker's tag assertion
+   * - output credits one more than the FIFO depth
+     - ``erf_hd_order`` fails in induction, on the credit bound
+     - ``hd_top_random_backpressure`` fails on the output checker's full-FIFO push and the ``TLAST`` position
+   * - the closing slot overwritten by an ended packet while it waits
+     - ``erf_hd_order`` fails in induction, on the closing slot's count and tag
+     - survives ``hd_top_random``, ``hd_top_length``, ``hd_top_outcomes_streaming`` and ``hd_top_hd4_busy``, and is
+       probably unreachable, because the slot is only filled when the wait role is free
+   * - commit strobe without the stop squash
+     - ``erf_hd_commit`` fails at step 8 from reset, on the commit after the zero stop
+     - not run
+   * - control staying in the run state after a zero stop
+     - ``erf_hd_commit`` fails at step 15, on the commit after the zero stop
+     - not run
+   * - zero syndrome left out of the stop events
+     - ``erf_hd_commit`` fails at step 9, on the syndrome after the zero stop and on the reported stop rule
+     - ``hd_core_c64`` fails on all three seeds, on the commit checker and the core checker
+   * - control staying in the run state after a zero stop
+     - ``erf_hd_freeze`` fails at step 76, on the core write
+     - not run
+   * - drain role held for one cycle only
+     - ``erf_hd_freeze`` fails at step 71, on the input write
+     - ``hd_top_outcomes_streaming`` fails on the freeze checker's input write and on the frame buffer checker
+   * - ``fill_free`` always high
+     - ``erf_hd_freeze`` passes, so the input's own start rule seems to keep a new packet out of a busy ring, which
+       was not looked into further
+     - not run
+
 The completion bound has a proof of its own, ``make formal-flow_select``, which is not part of ``make formal`` because
 PDR had not finished after 15 minutes (see the known issues). It checks the event selection with the context state of
 ``erf_flow_contexts``, and replaces the step engine by its pipeline: an event picked in one cycle acts on its context
@@ -542,12 +646,13 @@ The decision stage of the flow engine has an equivalence proof of its own, ``dv/
 which takes the reference version from git at a named commit and proves the current stage equal to it on a miter. It
 stays outside ``make formal`` because it needs the repository's history.
 
-``make -j3 formal`` runs ten proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
+``make -j3 formal`` runs thirteen proofs. Before ``flow_queue`` joined, the eight others took 116 seconds on a shared
 machine. The times below come from single runs of four of the proofs on a shared machine under heavy load, with the time
 the solvers used beside the wall time. The rows of ``erf_obuf`` and ``erf_flow_seq`` come from later single runs, made
 after the second-grant and budget-cut checks were added, in which the solver time was not read. All ten proofs took
 2 minutes 2 seconds in one run of ``make -j2 formal`` on a shared machine, and the row of ``erf_hd_frames`` comes from
-that run.
+that run. The rows of the hard decoder's order, zero-commit and freeze proofs come from single runs on a shared
+machine after they joined.
 
 .. list-table::
    :header-rows: 1
@@ -570,3 +675,12 @@ that run.
    * - ``erf_hd_frames``
      - 14 s
      - 11 s
+   * - ``erf_hd_order``
+     - 43 s, and 2 min 40 s for its reach task
+     - 41 s and 2 min 29 s
+   * - ``erf_hd_commit``
+     - 6 s, and 4 s for its reach task
+     - not read
+   * - ``erf_hd_freeze``
+     - 40 s, and 44 s for its reach task
+     - not read

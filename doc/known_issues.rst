@@ -22,23 +22,27 @@ Targets and sign-off
      - best figure
      - state
    * - Timing at 450 MHz with ideal wires (``make synth``)
-     - worst endpoint -83 ps in the final run (best -8 ps), layout estimate met by 37 ps
-     - Missed. In the final run three endpoints of the flow sequencer fail, all in the event selection or just behind
-       it: the registered generation check of a queue head, reached from the job FIFO's read pointer through the source
-       arbiter and the queue's next head (-83 ps), the next generation of engine stage 4 (-48 ps) and a queue's behind
-       pointer (-36 ps). The selection had three attempts, which took its old worst path from -155 ps to a positive
-       slack and moved the worst endpoint to these. The read issuer and the allocator paths of earlier runs now meet.
-       ``doc/timing.rst`` gives the runs and the next steps. Figures move by up to about 150 ps between runs of nearly
-       identical RTL.
+     - worst endpoint -73 ps, total negative slack -91 ps (best -8 ps), layout estimate met by 35 ps
+       (``make synth-full``)
+     - Missed. The decision stage of the flow sequencer's engine now starts from flags that stage 2 decodes, which took
+       the generation path of the run after the release from -231 ps (total -1,225 ps) off the three worst endpoints
+       of the sequencer. The three worst are now in the event selection, from the read pointer of the intake's job
+       FIFO through the job's lock check and the source arbiter into a queue's behind pointer (-73 ps) and count
+       (-4 ps). Before, the event selection had three attempts, which took its old worst path from -155 ps to a
+       positive slack, and a head register for the job's context, tried once more, made the selection worse. Every
+       other unit meets. The timing document, section Paths that still miss, gives the path and the next steps.
+       Figures move by up to about 150 ps between runs of nearly identical RTL.
    * - Fast-corner hold margin
-     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``, 7.36 ps in ``erf_ldpc_dec`` (``make pnr``)
+     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 7.47 ps in ``erf_flow_seq``
+       (``make pnr-erf_flow_seq``)
      - Met, but thin.
    * - Sign-off after the release
-     - not rerun
-     - The sequencer's phase check of a budget cut, the output buffer's refusal of a second slot and the refill of
-       rebuild landing buffers changed the flow sequencer and the output buffer after the release figures were taken.
-       ``make synth``, ``make pnr`` and ``make targets`` were not run on them. A synthesis of the flow sequencer alone
-       at 32 contexts still met the clock, with the engine's worst endpoint at 43 ps against 122 ps before the refill.
+     - two changed units laid out again and signed off
+     - The flow sequencer and the output buffer, the only units whose RTL changed after the release, were laid out
+       again (``make pnr-erf_flow_seq``, ``make pnr-erf_obuf``) and signed off. The top's netlist passed both
+       gate-level tests, and ``make targets`` gave the release figures again. The other eleven units were not laid out
+       again, so ``make pnr`` as a whole has not run on the current RTL. Their layout figures are those of the release
+       run.
    * - Top-level layout and IR drop
      - not measured
      - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,
@@ -71,17 +75,27 @@ Test and model weaknesses
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
-       issue order, which the sequencer model does not give, so the cases avoid that range. A rebuild's other landing
-       buffer may read its next member while a failed member is read again, so the model cannot give the member read
-       count of a rebuild that meets a member failing twice. The model leaves that count out when the member comes after
-       the first two, and the hand-written cases place such a member last in the walk. A member that fails its decode
-       twice can even let the other buffer read a member that the model never reads, because the other buffer may walk
-       on while the member waits for its first decode. No case has one.
+       issue order, which the sequencer model does not give, so the directed cases avoid that range. Cases with
+       ``loose_stops`` (the carried random cases) get a lower bound instead. The reads after the stop are listed as
+       optional, and the record's read count is not compared, only that every required read was issued, no other, and
+       as many as the descriptors seen. A rebuild is modelled apart from this. The model walks every order of member
+       reads and decodes that the rebuild rules of the specification allow and lists a member read as required only
+       where every order issues it. So the member reads of a rebuild that loses a member are a range, and its read
+       count, decode count and last-decode fields are compared only where every order gives the same value.
    * - Random top-level test
-     - Packet faults are placed on one-read steps only, random cases use no retry state and no read disturb, the
-       test does not check ``ERR_CAUSE`` or the statistics, and the completion bound is checked only when the
-       completion and write-data readies are both drawn at 100 %. Jobs that were aborted, given a short deadline or a
-       DRAM error page may end stopped or with the DRAM error in place of the model's outcome.
+     - Faults midway through soft reads of 3, 5 and 7 reads, sweeps and rebuild member reads, and retry state and read
+       disturb, are in the two carried cases only. A job there gets at most one such fault, dies with read disturb get
+       none, and a rebuild's fault falls before its first read whose place in the issue order may vary. The read count
+       of a job with such a fault is a lower bound. A job that shares retry state or a disturbed block with an earlier
+       job that was lost, stopped or refused its page is checked off the model's path, for its outcome class, budget
+       and page CRC only (5 or 6 of 48 jobs in the last runs of the two tests). ``ERR_CAUSE`` and every statistics
+       counter are compared at the end of each random case. Ranges stand in for exact counts where the engine may drop a
+       response as stale or count it: responses of jobs with a loose read count or past their deadline, of reads that
+       were out when a short, long or fail-status response of their job ended, and of member reads that the model
+       finds may be out when a rebuild ends. The decoder counters are ranges for stopped jobs, jobs off the path and
+       rebuilds whose decodes race. The completion bound, grown by the cycles in which a ready held the engine back,
+       and the outcome a stopped job may have in its phase, with the four-cycle margin of a commit point, are checked
+       under random readiness in the random tests only.
    * - Decode backlog cover point
      - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
        excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one
@@ -99,7 +113,11 @@ Test and model weaknesses
      - The RAID ownership proof is bounded at depth 14 and the sequencer's exactly-once proof at depth 18. That proof
        leaves budget cuts free but still makes an assumption about the other units' answers (next row). The eqy proof
        of M025 holds at CIRC 64 with the defect RAMs as black boxes, whose read data is free but the same in both
-       designs. One mutant row is waived (M015).
+       designs. Two mutant rows are waived (M015, M043). The proofs of the hard decoder's rows M038, M041 and M048
+       hold from reset at CIRC 64 with black boxes, whose inputs are compared and whose outputs are shared, so they
+       assume that equal inputs give equal outputs. eqy's SAT strategy passed a partition of M041 that fails from a
+       chosen state, and the earlier SAT proofs (M014, M016, M018, M024, M025, M026, M052) were not run again with
+       PDR.
    * - Weaknesses found by the proofs
      - Not reachable with the documented handshakes, so not fixed. The sequencer's proof leaves budget cuts free but
        still assumes that the other units answer with the current generation only between a job's job event and its
@@ -153,17 +171,29 @@ are met. Its closure is partly done, so the items below are open.
        5e-3, where belief propagation on the same hard decisions still decodes every codeword. Latency is not measured
        for frames that wait behind another frame.
    * - Coverage
-     - The block's units are not in ``make coverage``, and its block tests stay out of the coverage runs
-       (``tools/flow.mk``) to save three Verilator builds. One hand run of the block tests under the coverage build
-       reached 658 of 668 lines and 194 of 200 branches of ``rtl/hd``, and missed the core checker's cover point of a
-       start in the cycle after a done.
+     - ``make coverage`` reports ``rtl/hd`` as the unit ``hd`` from the block tests at ``CIRC`` 64, all in one
+       Verilator build. The unit tests and the sizes 128 and 256 stay out of it. The last full run of the target
+       passed with 606 of 606 lines and 184 of 186 branches of ``rtl/hd`` after the exclusions (632 of 642 and 187 of
+       192 before them), and hit 34 of the block's 35 cover points. The exclusions, each with its reason in
+       ``dv/coverage_exclusions.txt``, are the constant functions of the count tree, the column table's zero read
+       past the table on the core and APB ports, which neither port can address, and the core checker's start in the
+       cycle after a done, which the frame buffers never allow. Two branch arms stay missed although a legal input
+       reaches them. ``BEATS`` saturates at 0xFFFF only in a packet of 65,535 beats, and a statistics counter
+       saturates only after 2^32 events, both far longer than a test.
    * - Proofs
-     - ``make formal-hd_frames`` proves the frame buffers' ring of roles at CIRC 64 without a depth bound, with the
-       arrays left out and the syndrome weight free: each role holds one frame and each buffer one role, the roles
-       keep ring order, and every frame handed over is drained exactly once, in handover order and from its own
-       buffer. Exactly one in-order output packet per input packet at the block's ports, and no change after the
-       zero-syndrome commit, are still checked by concurrent assertions in simulation only. The core has about 250,000
-       cells at CIRC 64, too many for a direct proof.
+     - Four proofs in ``make formal`` cover the block at CIRC 64 (see *Formal proofs*). ``make formal-hd_frames`` proves
+       the frame buffers' ring of roles without a depth bound, with the arrays left out and the syndrome weight free.
+       ``make formal-hd_order`` proves by k-induction at depth 10 that every output packet carries the tag of the input
+       packet of its number since reset, so no packet is lost, duplicated, invented or reordered between resets. It
+       takes the whole block with the registers, tables, arrays and datapaths cut free and with no assumption on them.
+       ``make formal-hd_commit`` proves without a depth bound that after the zero-syndrome commit neither the commit
+       strobe nor the decision write fires and the syndrome stays zero until the next frame is loaded, on the core with
+       its datapath free. ``make formal-hd_freeze`` proves without a depth bound, on the block with the output unit and
+       the syndrome register also cut, that no core or input write reaches a frame's buffer from its zero stop until the
+       drain role releases it. That every packet leaves at all is a progress property, which no proof covers. The block
+       tests check it at the end of each phase. The order proof follows the tags alone, so no proof checks the
+       beats or the other record fields, which the block tests compare with the model. ``hd_order`` with
+       its reach task takes under three minutes, the longest of the four.
    * - Synthesis and layout
      - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. The last run gave
        462,492 cells, 93,608 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 105 ps in the
@@ -199,11 +229,10 @@ are met. Its closure is partly done, so the items below are open.
        counter of the register unit, ``u_regs/count_reg[229]``, while its layout estimate meets it by 140 ps. The same
        endpoint meets it by 282 ps at CIRC 256, and no RTL was changed for it.
    * - Mutant rows
-     - Rows M037 to M052 were drawn for the block's units. M052 is proved equivalent. M038, M041, M043 and M048,
-       faults in reset values, survive their tests and have no finished proof. M041 and M048 need a proof from reset
-       of the frame buffers, and M038 and M043 one of the frame buffers with the core. Until they are settled the
-       block's unit is left out of ``MUTANT_UNITS``, so ``make mutants`` in CI does not run its rows, although eleven
-       of them were killed in the run that drew them.
+     - The hard decoder's rows M037 to M052 run in ``make mutants``. M043, a reset value in the frame buffers' read
+       path, is waived without a proof, because a proof from reset needs the core's datapath and a RAM model that
+       compares write data only under its enable. Its line is in the frame buffers' array part, so a change there may
+       take it out of the table.
    * - Register header
      - ``sw/erf_hd_regs.h`` is checked by ``hd_top_register_map_c64`` and ``hd_top_register_map_c256``, which see
        only the macros that ``dv/tb_hd/erf_hd_regs_header.c`` lists, so a macro added to the header is unchecked

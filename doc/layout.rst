@@ -2,7 +2,7 @@ Layout
 ======
 
 Suhl-ERF is laid out unit by unit. At ``CIRC`` 64, the size the specification gives for place and route, ``erf_top``
-synthesizes to 356,788 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
+synthesizes to 358,760 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
 out whole. ``make pnr`` therefore takes each of the 13 unit modules that ``erf_top`` instantiates, synthesizes it on its
 own with the parameters that ``erf_top`` gives it, and lays it out with the stock OpenROAD-flow-scripts for ASAP7. The
 routed netlist of every unit is then proved equal to the unit's RTL. Finally the synthesized netlist of the whole
@@ -247,12 +247,15 @@ checker (``dv/tb_hd/erf_hd_bench.f``) bind to the wrapper as they do to the RTL.
 Results
 -------
 
-Measured by one run of ``make pnr`` on the release RTL. Cells are the placed standard cells with the tap cells and the
+Eleven rows come from one run of ``make pnr`` on the release RTL. The flow sequencer and the output buffer changed after
+the release, so their rows come from later runs of ``make pnr-erf_flow_seq`` and ``make pnr-erf_obuf`` on the current
+RTL. No other unit's RTL has changed since the release. Cells are the placed standard cells with the tap cells and the
 buffers of the repairs, without fill. Slacks are in ps, after extraction of the routed design. Layout and proof times
-are wall-clock seconds on four threads of a shared machine. Every unit routes with no DRC violation and no open net,
-meets setup and hold at both corners, has no slew or capacitance violation and no timing exception left, and its
-routed netlist is proved equal to its RTL. Together the units hold 497,358 cells, 123 RAM macros and 101,781 um\ :sup:`2`
-of cell and macro area.
+are wall-clock seconds on a shared machine, on four threads for the release run and on three for the two later runs,
+which also shared the machine with more jobs, so their times are not comparable with the others. Every unit routes with
+no DRC violation and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no
+timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 500,327 cells, 123 RAM
+macros and 102,253 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -318,17 +321,17 @@ of cell and macro area.
      - 40
      - equal (2)
    * - ``erf_obuf``
-     - 4,300
+     - 4,350
      - 4
-     - 1,960
-     - 592
-     - 32.7
-     - 720
-     - 14.27
+     - 1,962
+     - 557
+     - 33.2
+     - 698
+     - 15.99
      - 0
      - 0
-     - 43
-     - equal (1)
+     - 135
+     - equal (6)
    * - ``erf_stats``
      - 8,663
      - 0
@@ -414,21 +417,25 @@ of cell and macro area.
      - 167
      - equal (22)
    * - ``erf_flow_seq``
-     - 153,833
+     - 156,752
      - 22
-     - 23,578
-     - 156
-     - 29.4
-     - 513
-     - 7.66
+     - 24,048
+     - 58
+     - 40.6
+     - 454
+     - 7.47
      - 0
      - 0
-     - 175
-     - equal (36)
+     - 433
+     - equal (70)
 
 The tightest figures are the hold slacks at the fast corner (2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``,
-7.36 ps in ``erf_ldpc_dec`` and 7.66 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
-corner (156 ps).
+7.36 ps in ``erf_ldpc_dec`` and 7.47 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
+corner (58 ps). Against the release run, the flow sequencer grew by 2,919 cells and lost 98 ps of setup slack at the
+slow corner and 0.19 ps of hold slack at the fast one, with the settings of that run unchanged. Its row comes from the
+run on the RTL that decodes the engine's event kind in stage 2. In that run the worst setup endpoint at the slow corner
+is the ``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit that the change does
+not touch. The run before the change gave 158,443 cells, 146 ps and 6.77 ps.
 
 The decoder and the flow sequencer closed only with the settings of their own described under Macro pin edges. In
 attempt 3 of both units nearly all of the violations lay on M4 within 0.5 um of a macro pin edge. In the decoder they
@@ -507,9 +514,9 @@ In attempt 3 of the decoder the power grid also left two short rail pieces in on
 straps, so a cell placed on them would have had no supply. With the rows out of the channels no such rail is left in
 either unit.
 
-At gate level the netlist of ``erf_top`` (356,788 cells at CIRC 64) passed both tests in the same run. The reset test
-checked 2,010 samples of the control outputs with no unknown value and read both registers as expected. The top-level
-test ran four jobs to completion with 2,251 checks and no error.
+At gate level the netlist of ``erf_top`` (358,760 cells at CIRC 64), synthesized by ``pnr-synth-top`` from the RTL
+before the flow engine's event kind moved to stage 2, passed both tests. They have not been run on the newer RTL. The reset test checked 2,010 samples of the control outputs with no unknown value
+and read both registers as expected. The top-level test ran four jobs to completion with 2,251 checks and no error.
 
 The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,311 cells, 192 ``fakeregfile_32x46`` tiles, from
 ``pnr-hd-synth-top``) passed both of its tests in one run of ``make pnr-hd-gate``. The reset test checked 201 samples

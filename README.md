@@ -66,7 +66,7 @@ and `sw/erf_regs.h` gives the same fields to firmware.
   through DPI-C to walk every register and table window against the interface document.
 
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
-356,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
+359,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
 from the one `syn/config.mk` and `syn/erf.sdc`, signed off at the slow and the fast corner, and its routed netlist is
 proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
 [doc/known_issues.rst](doc/known_issues.rst) lists the targets that are missed with everything else that is open.
@@ -77,7 +77,7 @@ The repository holds a second block, `erf_hd_top`, the main read path's hard LDP
 codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
 uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new. Its targets are measured and met
-(below), and its frame buffers' ring of roles is proved. Its units are not yet in the coverage report, it is
+(below), its frame buffers' ring of roles is proved, and `make coverage` reports it as the unit `hd`. It is
 synthesized at full size (`make synth-hd`), its CIRC 64 netlist passes at gate level, and it is laid out unit by unit
 at CIRC 64 (`make pnr-hd`), where one core module still misses hold by 0.35 ps. Its other proofs are open
 ([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
@@ -123,9 +123,9 @@ Features that work, each tested at CIRC 64, 128 or 256 against the block's bit-e
 - Output of one information beat per cycle with the parity read through idle banks, CRC-32C at 256 bits per cycle,
   counts of cells changed 0 to 1 and 1 to 0, and the status record on the last beat.
 - The block's tests run in `make test`, and its lint and elaboration at all three sizes in `make lint` and `make elab`.
-  Its 16 mutant rows are in the one table, and `make mutants MUTANT_UNITS=hd` runs them (11 killed, 1 proved
-  equivalent, 4 surviving, so they are not yet part of CI). The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units
-  in [doc/hd_units.rst](doc/hd_units.rst) and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
+  Its 16 mutant rows are in the one table and run in `make mutants` (11 killed, 4 proved equivalent, 1 waived).
+  The interface is in [doc/hd_interface.rst](doc/hd_interface.rst), the units in [doc/hd_units.rst](doc/hd_units.rst)
+  and the testbench in [dv/tb_hd/README.rst](dv/tb_hd/README.rst).
 
 Its targets were measured at CIRC 256 with the default schedule and a cap of 20, on 1,000 codewords per raw bit error
 rate from the model's target seeds. The line-rate runs keep the input always valid and the output always ready, and the
@@ -189,20 +189,22 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
 | latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
-| full-size synthesis, ASAP7 slow corner | 572,365 cells, 177,728 um2, 309 RAM macros | | `make synth` |
-| clock, layout estimate of synthesis | 450 MHz met by 37 ps | 450 MHz | `make synth` |
-| clock, ideal wires before repair | worst endpoint -83 ps (flow sequencer's event selection), every other unit met | no negative slack (missed) | `make synth` |
-| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 497,358 cells, 123 RAM macros, 101,781 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` |
-| worst slack over the units, slow corner (WC) | setup 156 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr` |
-| worst slack over the units, fast corner (BC) | setup 513 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr` |
-| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` |
-| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
+| full-size synthesis, ASAP7 slow corner | 574,633 cells, 177,953 um2, 309 RAM macros | | `make synth-full` |
+| clock, layout estimate of synthesis | 450 MHz met by 35 ps | 450 MHz | `make synth-full` |
+| clock, ideal wires before repair | worst endpoint -73 ps (flow sequencer's event selection, from the job FIFO into a queue's behind pointer), total negative slack -91 ps, every other unit met | no negative slack (missed) | `make synth-full` |
+| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 500,327 cells, 123 RAM macros, 102,253 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
+| worst slack over the units, slow corner (WC) | setup 58 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| worst slack over the units, fast corner (BC) | setup 454 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
+| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
 other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis, layout and target
-figures come from runs of the release RTL. Three changes since then, the sequencer's phase check of a budget cut, the
-output buffer's refusal of a second slot and the refill of rebuild landing buffers, touch the flow sequencer and the
-output buffer. Neither has been synthesized at full size or laid out again, the flow sequencer's own synthesis still
-meets the clock, and `make targets` was not rerun. The rebuild times come from the tests named beside them.
+figures come from runs of the RTL after release 1.0, whose changes (the sequencer's phase check of a budget cut, the
+output buffer's refusal of a second slot and the refill of rebuild landing buffers) touch only the flow sequencer and
+the output buffer. These two units were laid out again and signed off, and the eleven other units keep the layout
+figures of the release run, because their RTL is unchanged. The target figures and the rebuild times came out the same
+as in the release runs. The rebuild times come from the tests named beside them. The two decoder rows were not run
+again.
 The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
