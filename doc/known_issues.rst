@@ -198,9 +198,9 @@ are met. Its closure is partly done, so the items below are open.
      - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. The last run gave
        462,492 cells, 93,608 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 105 ps in the
        layout estimate and by 282 ps with ideal clocks, with no path changed (Timing, section Hard decoder). At CIRC
-       64, the layout size, a frame buffer bank holds 2,304 bits, below
-       the RAM wrapper's 4,096-bit limit, and in flops the frame buffers came to 307,770 cells. The macro build now
-       gives such a bank 32 words, so that it maps to register-file tiles (Hard decoder units, section Frame buffers).
+       64, the layout size, a frame buffer bank holds 2,304 bits, below the RAM wrapper's 4,096-bit limit, and in
+       flops the frame buffers came to 307,770 cells. The macro build now gives such a bank 32 words, so that it maps
+       to register-file tiles (Hard decoder units, section Frame buffers).
        ``make synth-unit UNIT=erf_hd_frames PARAMS="CIRC=64" LIST=rtl/hd/erf_hd.f`` then gives 52,267 cells, 192
        fakeregfile_32x46 tiles and a worst slack of 240 ps with ideal clocks. CIRC 128 and 256 keep their banks. Only
        ``hd_frames_c64_asap7`` and ``hd_top_random_asap7`` simulate the deeper banks, and every other frame buffer and
@@ -208,7 +208,8 @@ are met. Its closure is partly done, so the items below are open.
    * - Layout
      - ``make pnr-hd``, which ``make pnr`` runs, lays the block out at CIRC 64 in eleven units, the core module by
        module (Timing, section Hard decoder). Ten units sign off, and all eleven route with no DRC violation and no
-       open net and are proved equal to their RTL, in one run of ``make pnr-hd``.
+       open net and are proved equal to their RTL, in one run of ``make pnr-hd`` and a run of the register unit after
+       its ``ID`` changed.
        ``erf_hd_core_flip`` misses hold at the fast corner after two attempts, by 0.35 ps at two endpoints (best
        figure), in the register chain that carries the new decisions to the commit. Its repair after clock tree
        synthesis stops at its share of buffers with thousands of chain bits still inside the 10 ps margin. The

@@ -561,7 +561,7 @@ Layout at CIRC 64
 
 ``make pnr-hd`` lays the hard decoder out at ``CIRC`` 64 unit by unit, with the flow, settings and sign-off check of
 Suhl-ERF's units (Layout, sections Steps and Sign-off check), and ``make pnr`` runs it after them. The eleven units of
-``PNR_HD_UNITS`` in ``syn/config.mk`` synthesize to 391,335 cells together, far past the 40,000 cells up to which a
+``PNR_HD_UNITS`` in ``syn/config.mk`` synthesize to 391,457 cells together, far past the 40,000 cells up to which a
 block is laid out whole. The core alone comes to 250,292 cells, so its six modules are units of their own, and
 ``erf_hd_top`` and ``erf_hd_core``, which hold only wiring, are not laid out. Every unit takes the parameters that its
 parent gives it, ``CIRC`` 64 for all but the syndrome count, which takes ``BITS`` 1024 and ``RADIX`` 16. In the macro
@@ -604,12 +604,13 @@ The units that differ from the defaults of ``syn/config.mk`` are these.
 Results
 ^^^^^^^
 
-Measured by one run of ``make pnr-hd`` on the current RTL, which took 41 minutes and gave the same figures as the
-attempts below, unit by unit. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
+Measured by one run of ``make pnr-hd``, which took 41 minutes and gave the same figures as the attempts below, unit
+by unit. The register unit was laid out again afterwards with ``make pnr-erf_hd_regs``, because the block's release
+``ID`` changed its read data, and its row is from that run. The other units have the same RTL as in the run. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
 Slacks are in ps after extraction of the routed design. Layout and proof times are wall-clock seconds on four threads
 of a shared machine. Every unit routes with no DRC violation and no open net, has no timing exception left and is
 proved equal to its RTL. Every unit but ``erf_hd_core_flip`` meets setup and hold at both corners. Together the
-units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and macro area.
+units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -628,17 +629,17 @@ units hold 641,398 cells, 192 RAM macros and 91,184 um\ :sup:`2` of cell and mac
      - layout (s)
      - equivalence (s)
    * - ``erf_hd_regs``
-     - 2,625
-     - 3,325
+     - 2,747
+     - 3,456
      - 0
-     - 403
-     - 639
-     - 25.86
-     - 743
-     - 21.17
+     - 408
+     - 561
+     - 24.90
+     - 705
+     - 18.92
      - 0
      - 0
-     - 63
+     - 61
      - equal (2)
    * - ``erf_hd_core_ctrl``
      - 596

@@ -144,7 +144,7 @@ field of the 7,000 packets with the model. The full tables are in
 | last input beat to first output beat, core and output free | at most 24 + 36 I cycles (14 without decoding), worst excess -8 cycles over 6,001 frames | at most 32 + 36 I | `make hd-targets` |
 | full-size synthesis, CIRC 256, ASAP7 slow corner | 462,492 cells, 93,608 um2, 128 RAM macros, 450 MHz met by 105 ps (layout estimate) | 450 MHz | `make synth-hd` |
 | synthesized block at gate level, CIRC 64 | reset from X and the block test `hd_outcomes` passed | pass | `make pnr-hd-gate` |
-| place and route at CIRC 64, unit by unit (core module by module) | 10 of 11 units signed off, all 11 with no DRC violation and no open net; 641,398 cells, 192 RAM macros, 91,184 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr-hd` |
+| place and route at CIRC 64, unit by unit (core module by module) | 10 of 11 units signed off, all 11 with no DRC violation and no open net; 641,529 cells, 192 RAM macros, 91,189 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr-hd` |
 | worst slack over the units, slow corner (WC) | setup 90 ps (frame buffers), hold 6.55 ps (core control) | no negative slack | `make pnr-hd` |
 | worst slack over the units, fast corner (BC) | setup 570 ps (frame buffers), hold -0.35 ps (flip module, missed) | no negative slack | `make pnr-hd` |
 | routed netlists proved equal to the RTL | 11 of 11 units | every unit | `make pnr-hd` |
