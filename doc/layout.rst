@@ -234,15 +234,16 @@ job queue through hard retries and decodes to completion and DRAM writes, checke
 reference model.
 
 For the hard decoder, ``make pnr-hd-gate`` runs the same two checks on its netlist at ``CIRC`` 64 with the macros.
-``make pnr-hd`` runs it after the decoder's own units, and ``make pnr`` runs ``make pnr-hd`` after Suhl-ERF. ``dv/gate/erf_hd_gate_reset_tb.sv`` holds ``rst`` for 10 cycles from an unknown state.
-The block leaves reset disabled, so from the last reset cycle on ``s_cw_tready``, ``m_cw_tvalid`` and ``irq`` must be
-known and low for 200 cycles, although a beat with the first-beat flag is offered all the while, and ``s_apb_pready``
-and ``s_apb_pslverr`` must be known. ``s_apb_pready`` must also be low in reset. Reads of ``ID``, ``BUILD``, ``CTRL``
-and ``STATUS`` start in the first cycle after reset and must return the reset values of the specification without
-``PSLVERR``. With ``rst`` never asserted the same testbench reports 205 errors and fails. The block test is the case
-``hd_outcomes`` on seed 1 with 30 % input gaps and the output ready 70 % of cycles: 13 packets that cover every
-outcome, checked beat by beat and record by record against the reference model. The block testbench and its port
-checker (``dv/tb_hd/erf_hd_bench.f``) bind to the wrapper as they do to the RTL.
+``make pnr-hd`` runs it after the decoder's own units, and ``make pnr`` runs ``make pnr-hd`` after Suhl-ERF.
+``dv/gate/erf_hd_gate_reset_tb.sv`` holds ``rst`` for 10 cycles from an unknown state. The block leaves reset disabled,
+so from the last reset cycle on ``s_cw_tready``, ``m_cw_tvalid`` and ``irq`` must be known and low for 200 cycles,
+although a beat with the first-beat flag is offered all the while, and ``s_apb_pready`` and ``s_apb_pslverr`` must be
+known. ``s_apb_pready`` must also be low in reset. Reads of ``ID``, ``BUILD``, ``CTRL`` and ``STATUS`` start in the
+first cycle after reset and must return the reset values of the specification without ``PSLVERR``. With ``rst`` never
+asserted the same testbench reports 205 errors and fails. The block test is the case ``hd_outcomes`` on seed 1 with 30 %
+input gaps and the output ready 70 % of cycles: 13 packets that cover every outcome, checked beat by beat and record by
+record against the reference model. The block testbench and its port checker (``dv/tb_hd/erf_hd_bench.f``) bind to the
+wrapper as they do to the RTL.
 
 Results
 -------

@@ -92,7 +92,8 @@ ifeq ($(DESIGN_NAME),erf_hd_core_flip)
 export CORE_UTILIZATION = 20
 endif
 # The core modules pass words down chains of registers with no logic between them. The routed flip module missed
-# hold at the fast corner by 1.94 ps on such a chain without a margin.
+# hold at the fast corner by 1.94 ps on such a chain without a margin. With it the flip module still misses by 0.35 ps,
+# because its repair stops at the default share of buffers.
 ifneq ($(filter $(DESIGN_NAME),erf_hd_core_flip erf_hd_core_merge erf_hd_core_select),)
 export HOLD_SLACK_MARGIN = 10
 endif
