@@ -155,8 +155,8 @@ Test and model weaknesses
 Hard decoder
 ------------
 
-The hard decoder's specification, model, RTL and tests are in place, every one of its tests passes, and its targets
-are met. Its closure is partly done, so the items below are open.
+The hard decoder is at its release 1.0. Its tests pass and its targets are met. The rows below give, for each part
+of its sign-off, what was run, the misses with their best figures, and the weaknesses that remain.
 
 .. list-table::
    :header-rows: 1

@@ -76,11 +76,12 @@ proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and
 The repository holds a second block, `erf_hd_top`, the main read path's hard LDPC decoder on the same code. Every
 codeword read from NAND passes through it at 256 bits per cycle. It corrects what it can by bit flipping on the hard
 bits and sends the information bits on with a status record, and a codeword it cannot correct is reported as
-uncorrectable so that firmware can queue the page on Suhl-ERF. The block is new. Its targets are measured and met
-(below), its frame buffers' ring of roles is proved, and `make coverage` reports it as the unit `hd`. It is
+uncorrectable so that firmware can queue the page on Suhl-ERF. This is its release 1.0, and its `ID` register says
+so. Its targets are measured and met, `make coverage` reports it as the unit `hd`, and `make formal` proves its ring
+of roles, one output packet per input packet in input order, and no change after the zero-syndrome commit. It is
 synthesized at full size (`make synth-hd`), its CIRC 64 netlist passes at gate level, and it is laid out unit by unit
-at CIRC 64 (`make pnr-hd`), where one core module still misses hold by 0.35 ps. Its other proofs are open
-([doc/known_issues.rst](doc/known_issues.rst), section Hard decoder).
+at CIRC 64 (`make pnr-hd`), where one core module still misses hold at the fast corner by 0.35 ps. The misses and
+weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst), section Hard decoder.
 
 ```
     APB4                                   codewords in (AXIS 256)            information bits out (AXIS 256)
