@@ -558,10 +558,12 @@ and asserts that every output packet carries the tag of the input packet of its 
 open. To make this inductive it also asserts where each open packet is held (the input's stage A, receive and closing
 slots, the wait and decode roles, the output's read, and its read pipeline, delay line and FIFO), that each of these
 holds one packet at most with the tag of its number, and how the output's credit count, CRC stages and last beats line
-up with its FIFO. Every one of these is proved with the property. Induction passes at depth 10 in under a minute. A
+up with its FIFO. Every one of these is proved with the property, and so is a bound of six open packets, because the
+input's closing and receive places are held together only while the wait role is free. Induction passes at depth 10. A
 reach task of 48 steps covers the input's three places held at once (step 5), a closing packet behind full wait, decode
 and output roles (step 12), and a packet leaving (step 44). ``erf_hd_order_checker`` asserts the same property in every
-block test, for every packet rather than by induction, and also that no more than seven packets are open.
+block test, for every packet rather than by induction, and also that no more than six packets are open, with a cover
+point that ``hd_top_open_max`` reaches.
 
 The zero-commit proof takes ``erf_hd_core`` with its select, flip and merge stages and its weight count as black
 boxes, so the flips, merged rows, new decisions, no-progress flag and final count are free. The control and the

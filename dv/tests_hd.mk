@@ -123,6 +123,10 @@ $(eval $(call hd_top_test,hd_top_reset_registers,reset_registers,$(HD_GAPPED) RE
 # reset with the ring of frame buffers full behind a slow consumer, then with a frame in the core
 $(eval $(call hd_top_test,hd_top_reset_roles,reset_roles,IN_GAP=0 OUT_READY=10,1 2,64))
 
+# Six packets open at once, the most the block holds: short packets closed by the next first beat while the output
+# is rarely ready.
+$(eval $(call hd_top_test,hd_top_open_max,open_max,IN_GAP=0 OUT_READY=5,1 2,64))
+
 # random traffic, and input and core busy on different frames with the output always ready
 $(eval $(call hd_top_test,hd_top_random,random,$(HD_GAPPED),1 2 3,64))
 $(eval $(call hd_top_test,hd_top_random_backpressure,random,IN_GAP=60 GAP_MAX=8 OUT_READY=30,4 5,64))

@@ -89,6 +89,11 @@ module erf_hd_order_formal #(
   always @* if (live && packet_out) assert (open_packets != '0);
   always @* if (live && packet_out) assert (tag_out == tag_reg[out_count_reg]);
 
+  // At most six packets are open. The input's closing and receive places are held together only while the wait
+  // role is free, so the block never holds a packet in each of its seven places.
+  always @* if (!init) assert (open_packets != 3'd7);
+  always @* if (!init && u_dut.u_in.cl_valid_reg && u_dut.u_in.rx_valid_reg) assert (!u_dut.u_frames.wait_busy_reg);
+
   // Steps that lead there, each asserted too: one packet at most between two steps, held in the unit's own slot,
   // and with the tag of its number.
   wire first_waiting = u_dut.u_in.valid_a_reg && u_dut.u_in.first_a_reg;

@@ -17,7 +17,7 @@ module erf_hd_order_checker #(
 
   localparam int TAG_W = `ERF_HD_TAG_W;
   localparam int COUNT_W = 4;
-  localparam int MAX_OPEN = 7;
+  localparam int MAX_OPEN = 6;
 
   // Checks start with the first reset, because nothing is defined before it.
   logic seen_reset;

@@ -441,6 +441,16 @@ def case_reset_roles(b):
     b.check()
 
 
+def case_open_max(b):
+    b.load()
+    for _ in range(4):
+        b.packet(b.noisy(0.003))
+    for beats in (2, 1, 5, 3, 1, 4):
+        b.packet(b.noisy(0.002), beats=beats, tlast=False)
+    b.packet(b.noisy(0.002))
+    b.check()
+
+
 def _last_step_at_cap(block):
     frames = [p.frame for p in block.outputs]
     return len(frames) == 2 and all(
@@ -457,6 +467,7 @@ CASES.update({
     "line_rate_clean_c256": (256, case_line_rate_clean),
     "reset_registers": (64, case_reset_registers),
     "reset_roles": (64, case_reset_roles),
+    "open_max": (64, case_open_max),
 })
 
 PURPOSE.update({
@@ -468,6 +479,7 @@ PURPOSE.update({
     "reset_registers": lambda b: len(_records(b, 0)) == 3 and len(_records(b, 3)) == 2,
     "reset_roles": lambda b: len(_records(b, 0)) == 5 and [r.outcome for r in _records(b, 1)] == [hd.UNCORRECTABLE]
     and [r.outcome for r in _records(b, 2)] == [hd.CORRECTED, hd.CLEAN],
+    "open_max": lambda b: len(b.outputs) == 11 and sum(r.outcome == hd.LENGTH for r in _records(b)) == 6,
 })
 
 def write_lines(path, lines):
