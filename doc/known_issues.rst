@@ -39,10 +39,11 @@ Targets and sign-off
    * - Sign-off after the release
      - two changed units laid out again and signed off
      - The flow sequencer and the output buffer, the only units whose RTL changed after the release, were laid out
-       again (``make pnr-erf_flow_seq``, ``make pnr-erf_obuf``) and signed off. The top's netlist passed both
-       gate-level tests, and ``make targets`` gave the release figures again. The other eleven units were not laid out
-       again, so ``make pnr`` as a whole has not run on the current RTL. Their layout figures are those of the release
-       run.
+       again (``make pnr-erf_flow_seq``, ``make pnr-erf_obuf``) and signed off, the sequencer after its last change to
+       the decision stage. The top's netlist of the current RTL passed both gate-level tests. ``make targets`` gave the
+       release figures again on the RTL before that last change, which left the completion logs of the sequencer's
+       top-level tests unchanged, and was not run after it. The other eleven units were not laid out again, so
+       ``make pnr`` as a whole has not run on the current RTL. Their layout figures are those of the release run.
    * - Top-level layout and IR drop
      - not measured
      - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,
