@@ -205,7 +205,8 @@ figures come from runs of the RTL after release 1.0, whose changes (the sequence
 output buffer's refusal of a second slot and the refill of rebuild landing buffers) touch only the flow sequencer and
 the output buffer. These two units were laid out again and signed off, and the eleven other units keep the layout
 figures of the release run, because their RTL is unchanged. The target figures and the rebuild times came out the same
-as in the release runs. The rebuild times come from the tests named beside them. The two decoder rows were not run
+as in the release runs. `make targets` ran before the last change to the sequencer's decision stage, which moved its
+decoding of each event one stage earlier and left the completion logs of its top-level tests unchanged. The rebuild times come from the tests named beside them. The two decoder rows were not run
 again.
 The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
