@@ -5,10 +5,12 @@ Everything runs from the repository root through ``make``. Results, logs and scr
 ignores. The tool commands behind each target are in ``tools/flow.mk``, and ``tools/README.rst`` lists the tool
 versions and which tool runs each step.
 
-Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make lint elab test coverage formal
-mutants`` with one job per core. The whole run is meant to take about half an hour on 8 cores. One run of ``.ci/run``
-on a fresh clone with an empty ``HOME``, with both blocks, took 24 minutes 8 seconds on 8 cores. That run left out the
-hard decoder's mutants, which took 1 minute 16 seconds alone with two jobs and were not timed within ``.ci/run``.
+Continuous integration runs ``.ci/run``. It installs what is missing, then runs ``make mutants lint elab test coverage
+formal`` with one job per core. The whole run is meant to take about half an hour on 8 cores, and with both blocks it
+now takes longer. One run of ``.ci/run`` on a fresh clone with an empty ``HOME``, with the mutants last, took 43
+minutes on 8 cores and passed. The mutants then started only after 19 minutes and ran alone with four workers for
+the last eight, so they now start first. Most of the rest is the compilation of the coverage builds, eight of them for
+Suhl-ERF's top-level testbench at its parameter sets. No run was moved out of CI.
 
 Targets
 -------
@@ -324,8 +326,8 @@ reach, and the report still lists that point with its reason. There are two such
 by a full result queue in the flow sequencer's selection checker and the hard decoder core's start in the cycle after a
 done, which the frame buffers never allow. Their reasons are given there.
 
-The last full run of ``make coverage``, 167 runs with ``make -j2 coverage``, gave these figures. Every unit passed,
-and 44 of the 46 cover points were hit, the other two being the excluded ones above. The hard decoder's part can also
+The last full run of ``make coverage``, 172 runs within ``.ci/run``, gave these figures. Every unit passed, and 47 of
+the 49 cover points were hit, the other two being the excluded ones above. The hard decoder's part can also
 run alone, and then fails only because the exclusions of the other units match nothing::
 
     make -j2 coverage COV_UNITS=hd 'COVERAGE_TESTS=$(HD_COVERAGE_TESTS)'
@@ -337,8 +339,8 @@ run alone, and then fails only because the exclusions of the other units match n
      - lines
      - branches
    * - flow sequencer (``rtl/flow``)
-     - 1,414 of 1,450 (97.5%)
-     - 431 of 462 (93.3%)
+     - 1,439 of 1,478 (97.4%)
+     - 433 of 464 (93.3%)
    * - read issuer and intake (``rtl/io``)
      - 442 of 448 (98.7%)
      - 135 of 138 (97.8%)

@@ -149,6 +149,9 @@ field of the 7,000 packets with the model. The full tables are in
 | worst slack over the units, slow corner (WC) | setup 90 ps (frame buffers), hold 6.55 ps (core control) | no negative slack | `make pnr-hd` |
 | worst slack over the units, fast corner (BC) | setup 570 ps (frame buffers), hold -0.35 ps (flip module, missed) | no negative slack | `make pnr-hd` |
 | routed netlists proved equal to the RTL | 11 of 11 units | every unit | `make pnr-hd` |
+| line and branch coverage of `rtl/hd`, block tests at CIRC 64 | 606 of 606 lines, 184 of 186 branches after exclusions; 37 of 38 cover points hit, 1 excluded | 90 %, every cover point of the test plan | `make coverage` |
+| proofs at CIRC 64 | ring of roles, in-order output packet per input packet, no change after the zero-syndrome commit or before the drain: 4 of 4 proved without a depth bound | proved | `make formal` |
+| mutant rows of the block | 16 rows, 8 in control logic: 11 killed, 4 proved equivalent, 1 waived | every row killed or settled | `make mutants` |
 
 ## Building and testing
 
@@ -156,7 +159,7 @@ The checks run with `make`. The tool commands, their versions and which tool run
 [tools/README.rst](tools/README.rst), and the targets in [doc/build.rst](doc/build.rst).
 
 ```
-make lint elab test coverage formal mutants
+make mutants lint elab test coverage formal
 ```
 
 This is the command that CI runs, through `.ci/run`. The reference model needs Python 3 with NumPy and SciPy.
