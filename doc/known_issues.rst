@@ -173,9 +173,9 @@ of its sign-off, what was run, the misses with their best figures, and the weakn
        for frames that wait behind another frame.
    * - Coverage
      - ``make coverage`` reports ``rtl/hd`` as the unit ``hd`` from the block tests at ``CIRC`` 64, all in one
-       Verilator build. The unit tests and the sizes 128 and 256 stay out of it. The last full run of the target
-       passed with 606 of 606 lines and 184 of 186 branches of ``rtl/hd`` after the exclusions (632 of 642 and 187 of
-       192 before them), and hit 34 of the block's 35 cover points. The exclusions, each with its reason in
+       Verilator build. The unit tests and the sizes 128 and 256 stay out of it. The last full run of the target, within
+       ``.ci/run``, passed with 606 of 606 lines and 184 of 186 branches of ``rtl/hd`` after the exclusions (632 of 642
+       and 187 of 192 before them), and hit 37 of the block's 38 cover points. The exclusions, each with its reason in
        ``dv/coverage_exclusions.txt``, are the constant functions of the count tree, the column table's zero read
        past the table on the core and APB ports, which neither port can address, and the core checker's start in the
        cycle after a done, which the frame buffers never allow. Two branch arms stay missed although a legal input
