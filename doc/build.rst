@@ -9,8 +9,9 @@ Continuous integration runs ``.ci/run``. It installs what is missing, then runs 
 formal`` with one job per core. The whole run is meant to take about half an hour on 8 cores, and with both blocks it
 now takes longer. One run of ``.ci/run`` on a fresh clone with an empty ``HOME``, with the mutants last, took 43
 minutes on 8 cores and passed. The mutants then started only after 19 minutes and ran alone with four workers for
-the last eight, so they now start first. Most of the rest is the compilation of the coverage builds, eight of them for
-Suhl-ERF's top-level testbench at its parameter sets. No run was moved out of CI.
+the last eight, so they now start first, and the next run on a fresh clone took 39 minutes 15 seconds and passed. Most
+of the rest is the compilation of the coverage builds, eight of them for Suhl-ERF's top-level testbench at its
+parameter sets, and each mutant's copy generates every top-level case again. No run was moved out of CI.
 
 Targets
 -------
