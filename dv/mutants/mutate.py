@@ -457,13 +457,18 @@ def yosys_json(script, path):
         return json.load(handle)
 
 
-def reset_wrapper(folder, top, params, blackboxes, unit, side):
-    """A wrapper that holds the module's reset in the first cycle, so the proof starts from reset. The power-on flag
-    is named after the side, so eqy never matches the two flags and each stays in its partitions."""
+def reset_wrappers(folder, top, params, blackboxes, unit):
+    """Wrappers that hold the module's reset in the first cycle, so the proof starts from reset, one for each side.
+    The ports are read once, from the reference, since the mutant changes no port."""
     # The black boxes only shorten the read here, so they are not turned inside out.
     script = design_read(ROOT, top, params, blackboxes, unit).replace("expose -evert", "# expose -evert")
-    ports = yosys_json(script, os.path.join(folder, "ports.json"))
-    ports = ports["modules"][top]["ports"]
+    ports = yosys_json(script, os.path.join(folder, "ports.json"))["modules"][top]["ports"]
+    return {side: reset_wrapper(folder, top, params, ports, side) for side in ("gold", "gate")}
+
+
+def reset_wrapper(folder, top, params, ports, side):
+    """The power-on flag is named after the side, so eqy never matches the two flags and each stays in its
+    partitions."""
     flag = "power_on_" + side
     lines = ["module erf_mutant_reset (", ",\n".join("    " + name for name in ports), ");"]
     for name, port in ports.items():
@@ -539,18 +544,16 @@ def prove(args):
             ports = re.search(r"^\s*module\s+\w+\s*(?:#\s*\(.*?\)\s*)?\((.*?)\);", source, re.M | re.S).group(1)
             match = "\n[match *]\nnodefault\n%s\ngold-match /.*_reg.*/\n" % "\n".join(
                 "gold-match %s" % name for name in re.findall(r"\b([A-Za-z_]\w*)\b", ports) + args.match)
-        gold_read = design_read(ROOT, top, args.params, args.blackbox, row["unit"])
-        gate_read = design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"])
+        wrappers = reset_wrappers(folder, top, args.params, args.blackbox, row["unit"]) if args.from_reset else {}
+        gold_read = design_read(ROOT, top, args.params, args.blackbox, row["unit"], wrappers.get("gold"))
+        gate_read = design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"],
+                                wrappers.get("gate"))
         strategy = "[strategy sat]\nuse sat\ndepth %d\n" % args.depth
         collect = "\n[collect *]\ngroup *\n" if args.whole else ""
         if args.from_reset:
             # Both sides start from reset. The reset net and the named registers stay unmatched, so each side keeps
             # its own copy, starting at its own reset value, and PDR proves the copies together.
             unmatched = ["u_dut." + name for name in args.unmatch]
-            gold_read = design_read(ROOT, top, args.params, args.blackbox, row["unit"],
-                                    reset_wrapper(folder, top, args.params, args.blackbox, row["unit"], "gold"))
-            gate_read = design_read(os.path.join(folder, "gate"), top, args.params, args.blackbox, row["unit"],
-                                    reset_wrapper(folder, top, args.params, args.blackbox, row["unit"], "gate"))
             gold_init, buses = reset_values(folder, gold_read, unmatched)
             gate_init = reset_values(folder, gate_read, unmatched)[0]
             gold_read += gold_init
