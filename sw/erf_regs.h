@@ -93,6 +93,7 @@
 
 /* reset values */
 #define ERF_RESET_STATUS         0x00000001u
+/* QUARANTINE takes its reset value from rst_por only and keeps its value through rst */
 #define ERF_RESET_QUARANTINE     0x00010000u
 #define ERF_RESET_ERASED_LIMIT   0x00000200u
 #define ERF_RESET_ZERO_LIMIT     0x00000200u

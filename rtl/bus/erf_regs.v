@@ -20,6 +20,7 @@ module erf_regs #(
 ) (
     input wire clk,
     input wire rst,
+    input wire rst_por,
 
     // APB4 slave
     input  wire        s_apb_psel,
@@ -400,13 +401,22 @@ module erf_regs #(
     end
   end
 
+  // quarantine time
+  // The tag quarantine outlives rst, so its length does too. Only rst_por brings back the reset value.
+  always @(posedge clk) begin
+    if (rst_por) begin
+      quarantine_reg <= QUARANTINE_RESET;
+    end else if (reg_write && !rst && (reg_index == REG_QUARANTINE)) begin
+      quarantine_reg <= s_apb_pwdata[23:0];
+    end
+  end
+
   // control and limit registers
   always @(posedge clk) begin
     if (rst) begin
       ctrl_enable_reg <= 1'b0;
       table_valid_reg <= 8'd0;
       err_mask_reg <= {ERR_W{1'b0}};
-      quarantine_reg <= QUARANTINE_RESET;
       erased_limit_reg <= LIMIT_RESET;
       zero_limit_reg <= LIMIT_RESET;
       synd_limit_reg <= SYND_RESET;
@@ -418,7 +428,6 @@ module erf_regs #(
           REG_CTRL: ctrl_enable_reg <= s_apb_pwdata[0];
           REG_TABLE_VALID: table_valid_reg <= s_apb_pwdata[7:0];
           REG_ERR_MASK: err_mask_reg <= s_apb_pwdata[ERR_W-1:0];
-          REG_QUARANTINE: quarantine_reg <= s_apb_pwdata[23:0];
           REG_ERASED_LIMIT: erased_limit_reg <= s_apb_pwdata[15:0];
           REG_ZERO_LIMIT: zero_limit_reg <= s_apb_pwdata[15:0];
           REG_SYND_LIMIT: synd_limit_reg <= s_apb_pwdata[15:0];

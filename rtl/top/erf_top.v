@@ -404,6 +404,7 @@ module erf_top #(
   ) u_regs (
       .clk              (clk),
       .rst              (rst),
+      .rst_por          (rst_por),
       .s_apb_psel       (s_apb_psel),
       .s_apb_penable    (s_apb_penable),
       .s_apb_pwrite     (s_apb_pwrite),
