@@ -78,6 +78,36 @@ saturating counter in the next cycle, so no counter sits behind more than one ad
 cycle after ``cfg_valid``. A read returns the counter as it stood at the request, and a ``STAT_CLEAR`` write with bit 0
 set clears every counter. Any other write, and a read above the last counter, answers ``cfg_error``.
 
+A response is counted where it is decided. The intake drops a response whose tag is free or quarantined, or whose
+context moved to a new generation before its last beat, and reports it on ``rsp_drop_valid``. Every other response
+becomes a read-done event in the flow sequencer's queue. The engine either takes that event or drops it as stale,
+because the step that issued the read can end while the event waits, and the flow sequencer reports which one in the
+cycle after its selection. ``STAT_RESP_GOOD``, ``_SHORT``, ``_LONG`` and ``_FAIL`` count the taken events by their
+status, and ``STAT_RESP_DROPPED`` counts both kinds of drop. The intake and the flow sequencer can each drop a
+different response in the same cycle, so that increment is 0 to 2.
+
+.. list-table:: Response inputs
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``rsp_drop_valid``
+     - intake
+     - a response ended without a read-done event
+   * - ``rsp_taken_valid``
+     - flow sequencer
+     - the engine took a read-done event
+   * - ``rsp_taken_status``
+     - flow sequencer
+     - its status: OK, erased or all-zero (good), short, long or fail
+   * - ``rsp_stale_valid``
+     - flow sequencer
+     - a read-done event was dropped as stale
+
+The ``SHORT``, ``LONG`` and ``FAIL_STATUS`` causes of ``ERR_CAUSE`` come from the same taken events, so a response
+dropped as stale sets no cause.
+
 Completion queue
 ----------------
 
@@ -271,7 +301,8 @@ Each module has a bound checker in ``dv/sva``.
        no grant while the decoder holds a slot whose result has not been taken
    * - ``erf_bus_stats_checker``
      - every request answered in the next cycle, refusals as the window map says, reads return the counter, a clear
-       only on a ``STAT_CLEAR`` write of bit 0, one increment per event, saturation held
+       only on a ``STAT_CLEAR`` write of bit 0, one increment per event, saturation held, a read-done event never
+       both taken and dropped
    * - ``erf_bus_crc_checker``
      - a CRC result only three cycles after a last word that no reset or flush cut short
    * - ``erf_bus_axi_checker``

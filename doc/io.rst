@@ -171,7 +171,7 @@ intake can stall. A beat passes these stages:
    * - S4
      - ones of the response accumulated. Erased and all-zero compare.
    * - S5
-     - ``rd_done`` event and the short, long and fail error pulses.
+     - ``rd_done`` event.
 
 A read-done event therefore follows the release of the tag by four cycles, and the last beat of a response by six.
 
@@ -230,16 +230,18 @@ page read whose tag entry has the own-page flag is classified: erased when ``one
 limit), otherwise all-zero when ``ones < ZERO_LIMIT``. Erased wins when both hold. Beats of a sweep read are not passed to
 the soft assembler, because a sweep holds no soft buffer.
 
-The error pulses on ``err_set`` are ``STALE_TAG`` at the first beat of a response whose tag is free or quarantined, and
-``SHORT``, ``LONG`` and ``FAIL_STATUS`` with the read-done event of a live response.
+The intake raises one error cause, ``STALE_TAG`` on ``err_stale_tag``, in the cycle after the first beat of a response
+whose tag is free or quarantined reaches S1. The status of a live response is not counted here. The flow sequencer
+counts it and raises ``SHORT``, ``LONG`` or ``FAIL_STATUS`` when its engine takes the read-done event, because the step
+that issued the read can end while the event waits in its queue, and then the event is dropped as stale.
 
 Stale responses and the generation check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every beat in S1 compares the entry's generation with ``ctx_gen`` of the entry's context. From the first beat that fails,
-every later beat of the response is dropped as well, and the response ends without a read-done event. Its tag and channel
-credit are still released at ``TLAST``. The soft assembler checks ``fa_gen`` again before it writes, which covers the cycle
-between S1 and its write.
+Every beat in S1 compares the entry's generation with ``ctx_gen`` of the entry's context. From the first beat that
+fails, every later beat of the response is dropped as well, and the response ends without a read-done event. Its tag and
+channel credit are still released at ``TLAST``, and ``rsp_drop_valid`` is high in the next cycle. The soft assembler
+checks ``fa_gen`` again before it writes, which covers the cycle between S1 and its write.
 
 For example, take a page response whose beat ``k`` is accepted in cycle ``k`` and whose context moves to a new generation
 with the clock edge that starts cycle 20:
@@ -316,14 +318,15 @@ These signals connect ``erf_intake`` to ``erf_read_issue`` and go no further.
 Checkers
 --------
 
-``erf_io_issue_checker`` and ``erf_io_intake_checker`` are bound to every instance. They check that descriptor beats pair up
-with matching tags and are held under backpressure, that grants are at least two cycles apart, that a tag is never issued
-while busy or quarantined and never sent twice without a release, that outstanding reads per channel stay below the cap in
-force at their grant, that ``reads_used`` stays within the budget, that all tags are quarantined after ``rst`` and none after
-``rst_por``, that ``s_rdat_tready`` is high exactly outside reset, that a read-done event follows every live release four
-cycles later (and no other), and that no beat of a stale generation reaches the soft assembler. For the stop, the
-issuer's checker keeps its own record of the stopped contexts and checks that none of them issues or cuts a read until
-its next group, that ``reads_used`` does not move with the stop, and that the descriptor slot count equals the grants,
-builds and queued descriptors in flight. ``erf_io_issue_credit_checker``, also bound to the issuer, checks that every
-channel's count equals the number of busy tags on that channel and, while no ``CAP`` has changed since reset, stays
-within the channel's cap.
+``erf_io_issue_checker`` and ``erf_io_intake_checker`` are bound to every instance. They check that descriptor beats
+pair up with matching tags and are held under backpressure, that grants are at least two cycles apart, that a tag is
+never issued while busy or quarantined and never sent twice without a release, that outstanding reads per channel stay
+below the cap in force at their grant, that ``reads_used`` stays within the budget, that all tags are quarantined after
+``rst`` and none after ``rst_por``, that ``s_rdat_tready`` is high exactly outside reset, that a read-done event follows
+every live release four cycles later (and no other), that every other response end gives ``rsp_drop_valid`` one cycle
+later, that stale-tag pulses pair one for one with responses of a free or quarantined tag, and that no beat of a stale
+generation reaches the soft assembler. For the stop, the issuer's checker keeps its own record of the stopped contexts
+and checks that none of them issues or cuts a read until its next group, that ``reads_used`` does not move with the
+stop, and that the descriptor slot count equals the grants, builds and queued descriptors in flight.
+``erf_io_issue_credit_checker``, also bound to the issuer, checks that every channel's count equals the number of busy
+tags on that channel and, while no ``CAP`` has changed since reset, stays within the channel's cap.

@@ -208,7 +208,8 @@ module erf_flow_select_formal #(
       .ev_kill_abort   (),
       .ev_fit_offset   (),
       .ev_fit_edge     (),
-      .ev_raid         ()
+      .ev_raid         (),
+      .rd_stale_valid  ()
   );
 
   // start in reset

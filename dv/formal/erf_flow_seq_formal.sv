@@ -1,4 +1,5 @@
-// Formal wrapper of erf_flow_seq: every accepted job completes exactly once, also through abort, deadline and reset.
+// Formal wrapper of erf_flow_seq: every accepted job completes exactly once, also through abort, deadline and reset,
+// and a read-done event is either taken by the engine or dropped as stale.
 // The units around the sequencer are free inputs.
 
 `include "erf_defs.vh"
@@ -84,6 +85,9 @@ module erf_flow_seq_formal #(
   logic [31:0] cfg_rdata;
   logic cfg_error;
   logic [5:0] err_set;
+  logic rsp_taken_valid;
+  logic [`ERF_RDONE_W-1:0] rsp_taken_status;
+  logic rsp_stale_valid;
   logic [7:0] busy_contexts;
   logic flow_idle;
   logic [31:0] cycle_count;
@@ -251,6 +255,9 @@ module erf_flow_seq_formal #(
       .cfg_rdata         (cfg_rdata),
       .cfg_error         (cfg_error),
       .err_set           (err_set),
+      .rsp_taken_valid   (rsp_taken_valid),
+      .rsp_taken_status  (rsp_taken_status),
+      .rsp_stale_valid   (rsp_stale_valid),
       .busy_contexts     (busy_contexts),
       .flow_idle         (flow_idle),
       .cycle_count       (cycle_count),
@@ -420,5 +427,9 @@ module erf_flow_seq_formal #(
   wire [`ERF_PHASE_W-1:0] cut_phase = u_dut.u_engine.p3_rec[`ERF_FREC_PHASE];
   wire cut_reads_out = (cut_phase == `ERF_PHASE_READING) || (cut_phase == `ERF_PHASE_RAID_ROUND);
   always @* if (live && cut) assert (u_dut.ctx_running[cut_ctx] && cut_reads_out);
+
+  // A read-done event is taken or dropped as stale, never both, and one that is taken is of the current generation.
+  always @* if (live) assert (!(rsp_taken_valid && rsp_stale_valid));
+  always @* if (live && rsp_taken_valid) assert (u_dut.ev_gen == gen_of[u_dut.ev_ctx]);
 
 endmodule

@@ -21,8 +21,9 @@ module erf_bus_stats_checker #(
     input logic        rd_tready,
     input logic [63:0] rd_tdata,
     input logic        rsp_drop_valid,
-    input logic        rd_done_valid,
-    input logic [ 2:0] rd_done_status,
+    input logic        rsp_stale_valid,
+    input logic        rsp_taken_valid,
+    input logic [ 2:0] rsp_taken_status,
 
     input logic [CONTEXTS*8-1:0] ctx_gen,
     input logic                  dc_valid,
@@ -194,10 +195,11 @@ module erf_bus_stats_checker #(
     end else begin
       page_d1   <= rd_tvalid && rd_tready && !rd_tdata[63] && !rd_tdata[6];
       level_d1  <= rd_tvalid && rd_tready && !rd_tdata[63] && rd_tdata[6];
-      good_d1   <= rd_done_valid && (rd_done_status == 3'd0 || rd_done_status == 3'd4 || rd_done_status == 3'd5);
-      short_d1  <= rd_done_valid && rd_done_status == 3'd1;
-      long_d1   <= rd_done_valid && rd_done_status == 3'd2;
-      fail_d1   <= rd_done_valid && rd_done_status == 3'd3;
+      good_d1   <= rsp_taken_valid && (rsp_taken_status == 3'd0 || rsp_taken_status == 3'd4
+          || rsp_taken_status == 3'd5);
+      short_d1  <= rsp_taken_valid && rsp_taken_status == 3'd1;
+      long_d1   <= rsp_taken_valid && rsp_taken_status == 3'd2;
+      fail_d1   <= rsp_taken_valid && rsp_taken_status == 3'd3;
       start_d1  <= dc_valid && dc_ready && dc_gen == ctx_gen[dc_ctx*8+:8];
       result_d1 <= dd_valid && dd_ready;
       early_d1  <= dd_valid && dd_ready && dd_early;
@@ -257,19 +259,27 @@ module erf_bus_stats_checker #(
     else $error("erf_stats: latency bin %0d counted wrong", k);
   end
 
-  // dropped responses
-  logic dropped_d1;
+  // dropped responses, from the intake and the flow sequencer
+  logic [1:0] dropped_d1;
 
   always @(posedge clk) begin
     if (rst) begin
-      dropped_d1 <= 1'b0;
+      dropped_d1 <= 2'd0;
     end else begin
-      dropped_d1 <= rsp_drop_valid;
+      dropped_d1 <= 2'(rsp_drop_valid) + 2'(rsp_stale_valid);
     end
   end
 
   assert property (@(posedge clk) disable iff (rst) step[RESP_DROPPED] == 32'(dropped_d1))
   else $error("erf_stats: dropped responses counted wrong");
+
+  // a read-done event is taken with a known class or dropped, never both
+  assert property (@(posedge clk) disable iff (rst) !(rsp_taken_valid && rsp_stale_valid))
+  else $error("erf_stats: read-done event both taken and dropped");
+
+  assert property (@(posedge clk) disable iff (rst) rsp_taken_valid |-> rsp_taken_status inside {3'd0, 3'd1, 3'd2,
+      3'd3, 3'd4, 3'd5})
+  else $error("erf_stats: taken read-done event of unknown status %0d", rsp_taken_status);
 
 endmodule
 
@@ -277,37 +287,38 @@ bind erf_stats erf_bus_stats_checker #(
     .CONTEXTS(CONTEXTS),
     .COUNTERS(COUNTERS)
 ) u_erf_bus_stats_checker (
-    .clk            (clk),
-    .rst            (rst),
-    .cfg_valid      (cfg_valid),
-    .cfg_write      (cfg_write),
-    .cfg_addr       (cfg_addr),
-    .cfg_wdata      (cfg_wdata),
-    .cfg_ready      (cfg_ready),
-    .cfg_rdata      (cfg_rdata),
-    .cfg_error      (cfg_error),
-    .cpl_tvalid     (cpl_tvalid),
-    .cpl_tready     (cpl_tready),
-    .cpl_tdata      (cpl_tdata),
-    .rd_tvalid      (rd_tvalid),
-    .rd_tready      (rd_tready),
-    .rd_tdata       (rd_tdata),
-    .rsp_drop_valid (rsp_drop_valid),
-    .rd_done_valid  (rd_done_valid),
-    .rd_done_status (rd_done_status),
-    .ctx_gen        (ctx_gen),
-    .dc_valid       (dc_valid),
-    .dc_ready       (dc_ready),
-    .dc_ctx         (5'(dc_ctx)),
-    .dc_gen         (dc_gen),
-    .dd_valid       (dd_valid),
-    .dd_ready       (dd_ready),
-    .dd_early       (dd_early),
-    .dec_stall_count(dec_stall_count),
-    .dec_iter_count (dec_iter_count),
-    .buf_wait       (buf_wait),
-    .err_set        (err_set),
-    .counts         (counts_reg),
-    .increments     (increments),
-    .clear          (clear_reg)
+    .clk             (clk),
+    .rst             (rst),
+    .cfg_valid       (cfg_valid),
+    .cfg_write       (cfg_write),
+    .cfg_addr        (cfg_addr),
+    .cfg_wdata       (cfg_wdata),
+    .cfg_ready       (cfg_ready),
+    .cfg_rdata       (cfg_rdata),
+    .cfg_error       (cfg_error),
+    .cpl_tvalid      (cpl_tvalid),
+    .cpl_tready      (cpl_tready),
+    .cpl_tdata       (cpl_tdata),
+    .rd_tvalid       (rd_tvalid),
+    .rd_tready       (rd_tready),
+    .rd_tdata        (rd_tdata),
+    .rsp_drop_valid  (rsp_drop_valid),
+    .rsp_stale_valid (rsp_stale_valid),
+    .rsp_taken_valid (rsp_taken_valid),
+    .rsp_taken_status(rsp_taken_status),
+    .ctx_gen         (ctx_gen),
+    .dc_valid        (dc_valid),
+    .dc_ready        (dc_ready),
+    .dc_ctx          (5'(dc_ctx)),
+    .dc_gen          (dc_gen),
+    .dd_valid        (dd_valid),
+    .dd_ready        (dd_ready),
+    .dd_early        (dd_early),
+    .dec_stall_count (dec_stall_count),
+    .dec_iter_count  (dec_iter_count),
+    .buf_wait        (buf_wait),
+    .err_set         (err_set),
+    .counts          (counts_reg),
+    .increments      (increments),
+    .clear           (clear_reg)
 );

@@ -1,4 +1,6 @@
-// Checker for erf_flow_select: event queues never lose an event
+// Checker for erf_flow_select: event queues never lose an event, and a read-done head leaves exactly once
+`include "erf_flow_defs.vh"
+
 module erf_flow_select_checker #(
     parameter int CONTEXTS = 32,
     parameter int CTX_W = 5,
@@ -19,6 +21,11 @@ module erf_flow_select_checker #(
     input logic dd_valid,
     input logic dd_ready,
     input logic ev_valid,
+    input logic [`ERF_EV_W-1:0] ev_type,
+    input logic rd_head_valid,
+    input logic rd_taken,
+    input logic rd_drop,
+    input logic rd_stale_valid,
     input logic lock_set_ok,
     input logic stale_ok,
     input logic [CONTEXTS*G-1:0] ctx_gen,
@@ -47,6 +54,32 @@ module erf_flow_select_checker #(
   // registered generation checks against the direct comparison
   assert property (@(posedge clk) disable iff (rst) stale_ok)
   else $error("erf_flow_select: registered generation check of a queue head is wrong");
+
+  // read-done heads
+  // A read-done head leaves its queue either taken by the engine or dropped as stale, never both, and each pop shows
+  // in the next cycle as exactly one read-done event or one stale drop.
+  assert property (@(posedge clk) disable iff (rst) !(rd_taken && rd_drop))
+  else $error("erf_flow_select: read-done head both taken and dropped");
+
+  assert property (@(posedge clk) disable iff (rst) rd_taken || rd_drop |-> rd_head_valid)
+  else $error("erf_flow_select: read-done taken or dropped without a head");
+
+  wire rd_event = ev_valid && (ev_type == `ERF_EV_RD_DONE);
+  logic rd_pop_before;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rd_pop_before <= 1'b0;
+    end else begin
+      rd_pop_before <= rd_taken || rd_drop;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !(rd_event && rd_stale_valid))
+  else $error("erf_flow_select: read-done event and stale drop in one cycle");
+
+  assert property (@(posedge clk) disable iff (rst) (rd_event || rd_stale_valid) == rd_pop_before)
+  else $error("erf_flow_select: read-done pop not shown exactly once");
 
   // The checks made a cycle ahead hold only while a generation steps by one, and only for the context that left the
   // engine in the cycle before.
@@ -97,6 +130,11 @@ bind erf_flow_select erf_flow_select_checker #(
     .dd_valid        (dd_valid),
     .dd_ready        (dd_ready),
     .ev_valid        (ev_valid),
+    .ev_type         (ev_type),
+    .rd_head_valid   (head_valid[SRC_RD]),
+    .rd_taken        (taken[SRC_RD]),
+    .rd_drop         (drop[SRC_RD]),
+    .rd_stale_valid  (rd_stale_valid),
     .lock_set_ok     (!(pick_valid && !pick_ghost && lock_reg[pick_ctx])),
     .stale_ok        (&(~head_valid | (stale ^ head_match))),
     .ctx_gen         (ctx_gen),

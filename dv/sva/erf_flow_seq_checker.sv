@@ -47,7 +47,13 @@ module erf_flow_seq_checker #(
     input logic bias_req_valid,
     input logic buf_setup_valid,
     input logic dd_ready,
-    input logic cfg_ready
+    input logic cfg_ready,
+    input logic [5:0] err_set,
+    input logic rsp_taken_valid,
+    input logic [2:0] rsp_taken_status,
+    input logic rsp_stale_valid,
+    input logic [CTX_W-1:0] ev_ctx,
+    input logic [G-1:0] ev_gen
 );
 
   localparam int BOUND = 256 + 24 * CONTEXTS;
@@ -192,11 +198,28 @@ module erf_flow_seq_checker #(
                    act_valid && act_end && committed[act_ctx] |-> end_outcome inside {3'd0, 3'd1, 3'd7})
   else $error("erf_flow_seq: committed job of context %0d ended as %0d", act_ctx, end_outcome);
 
+  // responses taken or dropped
+  // A read-done event is either taken or dropped as stale, and one that is taken belongs to the context's current
+  // generation. Its short, long and fail classes raise their error causes in the same cycle.
+  assert property (@(posedge clk) disable iff (rst) !(rsp_taken_valid && rsp_stale_valid))
+  else $error("erf_flow_seq: read-done event both taken and dropped");
+
+  assert property (@(posedge clk) disable iff (rst) rsp_taken_valid |-> ev_gen == ctx_gen[ev_ctx*G+:G])
+  else $error("erf_flow_seq: read-done event of context %0d taken with an old generation", ev_ctx);
+
+  assert property (@(posedge clk) disable iff (rst) err_set[3:1] == {
+      rsp_taken_valid && rsp_taken_status == 3'd3,
+      rsp_taken_valid && rsp_taken_status == 3'd2,
+      rsp_taken_valid && rsp_taken_status == 3'd1
+  } && !err_set[0] && !err_set[5])
+  else $error("erf_flow_seq: error causes %b differ from the taken read-done event", err_set);
+
   // reset
   assert property (@(posedge clk) rst && $past(
       rst
   ) |-> !s_job_tready && !cq_valid && !dc_valid && !wr_valid && !rg_valid && !bias_req_valid &&
-      !buf_setup_valid && !job_start_valid && !commit_ack && !dd_ready && !cfg_ready)
+      !buf_setup_valid && !job_start_valid && !commit_ack && !dd_ready && !cfg_ready && !rsp_taken_valid &&
+      !rsp_stale_valid)
   else $error("erf_flow_seq: valid or ready high in reset");
 
 endmodule
@@ -247,5 +270,11 @@ bind erf_flow_seq erf_flow_seq_checker #(
     .bias_req_valid  (bias_req_valid),
     .buf_setup_valid (buf_setup_valid),
     .dd_ready        (dd_ready),
-    .cfg_ready       (cfg_ready)
+    .cfg_ready       (cfg_ready),
+    .err_set         (err_set),
+    .rsp_taken_valid (rsp_taken_valid),
+    .rsp_taken_status(rsp_taken_status),
+    .rsp_stale_valid (rsp_stale_valid),
+    .ev_ctx          (ev_ctx),
+    .ev_gen          (ev_gen)
 );

@@ -13,8 +13,10 @@ module erf_io_intake_checker #(
     input logic s_rdat_tready,
     input logic s_rdat_tlast,
     input logic [CONTEXTS*`ERF_GEN_W-1:0] ctx_gen,
-    input logic [5:0] err_set,
+    input logic err_stale_tag,
     input logic rd_done_valid,
+    input logic rsp_drop_valid,
+    input logic response_end,
     input logic [CTX_W-1:0] rd_done_ctx,
     input logic [`ERF_GEN_W-1:0] rd_done_gen,
     input logic [4:0] rd_done_index,
@@ -52,7 +54,7 @@ module erf_io_intake_checker #(
   else $error("erf_intake: s_rdat_tready low outside reset");
 
   assert property (@(posedge clk) disable iff (!active) !$isunknown(
-      {rd_done_valid, fa_valid, err_set, tag_release_valid}
+      {rd_done_valid, rsp_drop_valid, fa_valid, err_stale_tag, tag_release_valid}
   ))
   else $error("erf_intake: control output unknown");
 
@@ -90,6 +92,43 @@ module erf_io_intake_checker #(
           && rd_done_index == index_pipe[DONE_DELAY-1])
   else $error("erf_intake: read-done fields differ from the released tag");
 
+  // drops
+  // Every response that ends without a live release is dropped in the next cycle, so each response ends as exactly
+  // one read-done event or one drop.
+  logic drop_due;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drop_due <= 1'b0;
+    end else begin
+      drop_due <= response_end && !live_end;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!active) rsp_drop_valid == drop_due)
+  else $error("erf_intake: drop %b where the response end gives %b", rsp_drop_valid, drop_due);
+
+  // stale tags
+  // A response that ends without freeing a busy tag had a free or quarantined tag, and exactly such a response raises
+  // one stale-tag pulse, one cycle after its first beat was checked. So pulses and these ends alternate.
+  wire stale_end = response_end && !(tag_release_valid && tag_release_busy);
+  logic stale_end_past;
+  logic stale_open;
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      stale_end_past <= 1'b0;
+      stale_open <= 1'b0;
+    end else begin
+      stale_end_past <= stale_end;
+      stale_open <= stale_open ^ err_stale_tag ^ stale_end_past;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!active) err_stale_tag |-> !stale_open)
+  else $error("erf_intake: stale-tag pulse while an earlier stale response is still open");
+
+  assert property (@(posedge clk) disable iff (!active) stale_end_past |-> stale_open || err_stale_tag)
+  else $error("erf_intake: response with a free or quarantined tag ended without a stale-tag pulse");
+
   // soft-assembler beats carry a generation that was current one cycle earlier
   logic [CONTEXTS*GEN_W-1:0] ctx_gen_past;
   always_ff @(posedge clk) ctx_gen_past <= ctx_gen;
@@ -125,8 +164,10 @@ bind erf_intake erf_io_intake_checker #(
     .s_rdat_tready    (s_rdat_tready),
     .s_rdat_tlast     (s_rdat_tlast),
     .ctx_gen          (ctx_gen),
-    .err_set          (err_set),
+    .err_stale_tag    (err_stale_tag),
     .rd_done_valid    (rd_done_valid),
+    .rsp_drop_valid   (rsp_drop_valid),
+    .response_end     (response_end),
     .rd_done_ctx      (rd_done_ctx),
     .rd_done_gen      (rd_done_gen),
     .rd_done_index    (rd_done_index),

@@ -20,8 +20,9 @@ module erf_stats (
     rd_tready,
     rd_tdata,
     rsp_drop_valid,
-    rd_done_valid,
-    rd_done_status,
+    rsp_stale_valid,
+    rsp_taken_valid,
+    rsp_taken_status,
     ctx_gen,
     dc_valid,
     dc_ready,
@@ -81,8 +82,6 @@ module erf_stats (
   localparam [5:0] WORD_CLEAR = 6'd0;
   localparam [5:0] WORD_LAST = COUNTERS[5:0];
 
-  // cycles from the last beat of a response on the read-data stream to its read-done event
-
   input wire clk;
   input wire rst;
 
@@ -113,8 +112,9 @@ module erf_stats (
   /* verilator lint_on UNUSEDSIGNAL */
 
   input wire rsp_drop_valid;
-  input wire rd_done_valid;
-  input wire [`ERF_RDONE_W-1:0] rd_done_status;
+  input wire rsp_stale_valid;
+  input wire rsp_taken_valid;
+  input wire [`ERF_RDONE_W-1:0] rsp_taken_status;
 
   input wire [CONTEXTS*G-1:0] ctx_gen;
   input wire dc_valid;
@@ -189,7 +189,7 @@ module erf_stats (
     end
   end
 
-  // response classes
+  // response classes, counted when the flow sequencer takes the read-done event
   reg resp_good_reg;
   reg resp_short_reg;
   reg resp_long_reg;
@@ -202,22 +202,23 @@ module erf_stats (
       resp_long_reg  <= 1'b0;
       resp_fail_reg  <= 1'b0;
     end else begin
-      resp_good_reg <= rd_done_valid && ((rd_done_status == `ERF_RDONE_OK)
-          || (rd_done_status == `ERF_RDONE_ERASED) || (rd_done_status == `ERF_RDONE_ALL_ZERO));
-      resp_short_reg <= rd_done_valid && (rd_done_status == `ERF_RDONE_SHORT);
-      resp_long_reg <= rd_done_valid && (rd_done_status == `ERF_RDONE_LONG);
-      resp_fail_reg <= rd_done_valid && (rd_done_status == `ERF_RDONE_FAIL);
+      resp_good_reg <= rsp_taken_valid && ((rsp_taken_status == `ERF_RDONE_OK)
+          || (rsp_taken_status == `ERF_RDONE_ERASED) || (rsp_taken_status == `ERF_RDONE_ALL_ZERO));
+      resp_short_reg <= rsp_taken_valid && (rsp_taken_status == `ERF_RDONE_SHORT);
+      resp_long_reg <= rsp_taken_valid && (rsp_taken_status == `ERF_RDONE_LONG);
+      resp_fail_reg <= rsp_taken_valid && (rsp_taken_status == `ERF_RDONE_FAIL);
     end
   end
 
-  // responses the intake dropped
-  reg resp_dropped_reg;
+  // dropped responses, from the intake and the flow sequencer
+  // Both can drop a response, each its own, in the same cycle.
+  reg [1:0] resp_dropped_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      resp_dropped_reg <= 1'b0;
+      resp_dropped_reg <= 2'd0;
     end else begin
-      resp_dropped_reg <= rsp_drop_valid;
+      resp_dropped_reg <= {1'b0, rsp_drop_valid} + {1'b0, rsp_stale_valid};
     end
   end
 
@@ -411,7 +412,7 @@ module erf_stats (
     increments[C_RESP_SHORT*COUNT_W] = resp_short_reg;
     increments[C_RESP_LONG*COUNT_W] = resp_long_reg;
     increments[C_RESP_FAIL*COUNT_W] = resp_fail_reg;
-    increments[C_RESP_DROPPED*COUNT_W] = resp_dropped_reg;
+    increments[C_RESP_DROPPED*COUNT_W+:2] = resp_dropped_reg;
     increments[C_DECODES*COUNT_W] = decode_start_reg;
     increments[C_DECODE_RESULTS*COUNT_W] = decode_result_reg;
     increments[C_ITERATIONS*COUNT_W+:COUNT_W] = iter_step_reg;

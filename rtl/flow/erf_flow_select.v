@@ -101,7 +101,8 @@ module erf_flow_select (
     ev_kill_abort,
     ev_fit_offset,
     ev_fit_edge,
-    ev_raid
+    ev_raid,
+    rd_stale_valid
 );
 
   `include "erf_defs.vh"
@@ -235,6 +236,7 @@ module erf_flow_select (
   output reg [`ERF_OFFSET_W-1:0] ev_fit_offset;
   output reg ev_fit_edge;
   output reg [`ERF_FRAID_W-1:0] ev_raid;
+  output reg rd_stale_valid;
 
   reg [CONTEXTS-1:0] lock_reg;
 
@@ -769,11 +771,15 @@ module erf_flow_select (
   wire pick_valid = take_kill || take_cpl || take_src;
 
   // engine entry register
+  // A read-done head leaves its queue as an engine event or, when stale, as a drop. Both are registered here, so the
+  // statistics count each response by what the engine did with it.
   always @(posedge clk) begin
     if (rst) begin
       ev_valid <= 1'b0;
+      rd_stale_valid <= 1'b0;
     end else begin
       ev_valid <= pick_valid;
+      rd_stale_valid <= drop[SRC_RD];
     end
     ev_type <= pick_type;
     ev_ctx <= pick_ctx;

@@ -23,6 +23,9 @@ module erf_flow_seq (
     abort_valid,
     abort_tag,
     err_set,
+    rsp_taken_valid,
+    rsp_taken_status,
+    rsp_stale_valid,
     busy_contexts,
     flow_idle,
     cycle_count,
@@ -197,6 +200,9 @@ module erf_flow_seq (
   input wire abort_valid;
   input wire [`ERF_JOB_TAG_W-1:0] abort_tag;
   output wire [5:0] err_set;
+  output wire rsp_taken_valid;
+  output wire [`ERF_RDONE_W-1:0] rsp_taken_status;
+  output wire rsp_stale_valid;
   output wire [7:0] busy_contexts;
   output wire flow_idle;
   output wire [31:0] cycle_count;
@@ -556,6 +562,7 @@ module erf_flow_seq (
   wire ev_rd_slot;
   wire ev_dd_folded;
   wire [`ERF_FRAID_W-1:0] ev_raid;
+  wire rd_stale_valid;
 
   erf_flow_select #(
       .CONTEXTS(CONTEXTS)
@@ -657,7 +664,8 @@ module erf_flow_seq (
       .ev_fit_edge     (ev_fit_edge),
       .ev_rd_slot      (ev_rd_slot),
       .ev_dd_folded    (ev_dd_folded),
-      .ev_raid         (ev_raid)
+      .ev_raid         (ev_raid),
+      .rd_stale_valid  (rd_stale_valid)
   );
 
   // tables
@@ -873,8 +881,17 @@ module erf_flow_seq (
   assign unused_stripe_max = STRIPE_MAX;
   assign unused_inputs = (^rd_done_fold) ^ (^rd_done_index[4:1]) ^ (^rd_done_ones);
 
+  // responses taken or dropped as stale
+  assign rsp_taken_valid = ev_valid && (ev_type == `ERF_EV_RD_DONE);
+  assign rsp_taken_status = ev_rd_status;
+  assign rsp_stale_valid = rd_stale_valid;
+
   // status and error causes
-  assign err_set = {1'b0, bad_job, 4'd0};
+  wire taken_short = rsp_taken_valid && (ev_rd_status == `ERF_RDONE_SHORT);
+  wire taken_long = rsp_taken_valid && (ev_rd_status == `ERF_RDONE_LONG);
+  wire taken_fail = rsp_taken_valid && (ev_rd_status == `ERF_RDONE_FAIL);
+
+  assign err_set   = {1'b0, bad_job, taken_fail, taken_long, taken_short, 1'b0};
   assign flow_idle = !(|ctx_alloc) && intake_idle;
 
 endmodule

@@ -17,7 +17,7 @@ module erf_intake (
     erased_limit,
     zero_limit,
     ctx_gen,
-    err_set,
+    err_stale_tag,
     rd_done_valid,
     rsp_drop_valid,
     rd_done_ctx,
@@ -84,7 +84,7 @@ module erf_intake (
   input wire [COUNT_W-1:0] erased_limit;
   input wire [COUNT_W-1:0] zero_limit;
   input wire [CONTEXTS*GEN_W-1:0] ctx_gen;
-  output reg [5:0] err_set;
+  output reg err_stale_tag;
 
   output reg rd_done_valid;
   output reg rsp_drop_valid;
@@ -487,20 +487,18 @@ module erf_intake (
     end
   end
 
-  // read-done event and error causes
+  // read-done event, drops and stale tags
+  // The class of a live response is counted and raised as an error cause by the flow sequencer when it takes the
+  // read-done event, because the step can still end before then.
   always @(posedge clk) begin
     if (rst) begin
-      rd_done_valid <= 1'b0;
+      rd_done_valid  <= 1'b0;
       rsp_drop_valid <= 1'b0;
-      err_set <= 6'd0;
+      err_stale_tag  <= 1'b0;
     end else begin
-      rd_done_valid <= s4_done_reg;
+      rd_done_valid  <= s4_done_reg;
       rsp_drop_valid <= response_end && !done;
-      err_set <= 6'd0;
-      err_set[0] <= stale_tag;
-      err_set[1] <= s4_done_reg && (s4_class_reg == `ERF_RDONE_SHORT);
-      err_set[2] <= s4_done_reg && (s4_class_reg == `ERF_RDONE_LONG);
-      err_set[3] <= s4_done_reg && (s4_class_reg == `ERF_RDONE_FAIL);
+      err_stale_tag  <= stale_tag;
     end
   end
 

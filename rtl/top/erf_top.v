@@ -125,10 +125,10 @@ module erf_top #(
   wire [15:0] abort_tag;
 
   // error causes
-  wire [5:0]  err_set_io;
+  wire        err_stale_tag;
   wire [5:0]  err_set_flow;
   wire [5:0]  err_set_axi;
-  wire [5:0]  err_set = err_set_io | err_set_flow | err_set_axi;
+  wire [5:0]  err_set = {5'd0, err_stale_tag} | err_set_flow | err_set_axi;
 
   // status
   wire [7:0]  busy_contexts;
@@ -185,6 +185,11 @@ module erf_top #(
   wire [`ERF_FOLD_W-1:0]    rd_done_fold;
   wire [4:0]                rd_done_index;
   wire [15:0]               rd_done_ones;
+
+  // read-done events taken or dropped by the flow
+  wire                      rsp_taken_valid;
+  wire [`ERF_RDONE_W-1:0]   rsp_taken_status;
+  wire                      rsp_stale_valid;
 
   // tag table between issuer and intake
   wire [`ERF_TAG_W-1:0]     tag_lookup_tag;
@@ -491,6 +496,9 @@ module erf_top #(
       .abort_valid     (abort_valid),
       .abort_tag       (abort_tag),
       .err_set         (err_set_flow),
+      .rsp_taken_valid (rsp_taken_valid),
+      .rsp_taken_status(rsp_taken_status),
+      .rsp_stale_valid (rsp_stale_valid),
       .busy_contexts   (busy_contexts),
       .flow_idle       (flow_idle),
       .cycle_count     (cycle_count),
@@ -772,7 +780,7 @@ module erf_top #(
       .erased_limit  (erased_limit),
       .zero_limit    (zero_limit),
       .ctx_gen       (ctx_gen),
-      .err_set       (err_set_io),
+      .err_stale_tag (err_stale_tag),
       .rd_done_valid (rd_done_valid),
       .rsp_drop_valid(rsp_drop_valid),
       .rd_done_ctx   (rd_done_ctx),
@@ -1129,37 +1137,38 @@ module erf_top #(
   erf_stats #(
       .CONTEXTS(CONTEXTS)
   ) u_stats (
-      .clk            (clk),
-      .rst            (rst),
-      .cfg_valid      (cfg_valid_stats),
-      .cfg_write      (cfg_write),
-      .cfg_addr       (cfg_addr),
-      .cfg_wdata      (cfg_wdata),
-      .cfg_ready      (cfg_ready_stats),
-      .cfg_rdata      (cfg_rdata_stats),
-      .cfg_error      (cfg_error_stats),
-      .cpl_tvalid     (m_cpl_tvalid),
-      .cpl_tready     (m_cpl_tready),
-      .cpl_tdata      (m_cpl_tdata),
-      .cpl_tlast      (m_cpl_tlast),
-      .rd_tvalid      (m_rd_tvalid),
-      .rd_tready      (m_rd_tready),
-      .rd_tdata       (m_rd_tdata),
-      .rsp_drop_valid (rsp_drop_valid),
-      .rd_done_valid  (rd_done_valid),
-      .rd_done_status (rd_done_status),
-      .ctx_gen        (ctx_gen),
-      .dc_valid       (dc_valid),
-      .dc_ready       (dc_ready),
-      .dc_ctx         (dc_ctx),
-      .dc_gen         (dc_gen),
-      .dd_valid       (dd_valid),
-      .dd_ready       (dd_ready),
-      .dd_early       (dd_early),
-      .dec_stall_count(dec_stall_count),
-      .dec_iter_count (dec_iter_count),
-      .buf_wait       (buf_wait),
-      .err_set        (err_set)
+      .clk             (clk),
+      .rst             (rst),
+      .cfg_valid       (cfg_valid_stats),
+      .cfg_write       (cfg_write),
+      .cfg_addr        (cfg_addr),
+      .cfg_wdata       (cfg_wdata),
+      .cfg_ready       (cfg_ready_stats),
+      .cfg_rdata       (cfg_rdata_stats),
+      .cfg_error       (cfg_error_stats),
+      .cpl_tvalid      (m_cpl_tvalid),
+      .cpl_tready      (m_cpl_tready),
+      .cpl_tdata       (m_cpl_tdata),
+      .cpl_tlast       (m_cpl_tlast),
+      .rd_tvalid       (m_rd_tvalid),
+      .rd_tready       (m_rd_tready),
+      .rd_tdata        (m_rd_tdata),
+      .rsp_drop_valid  (rsp_drop_valid),
+      .rsp_stale_valid (rsp_stale_valid),
+      .rsp_taken_valid (rsp_taken_valid),
+      .rsp_taken_status(rsp_taken_status),
+      .ctx_gen         (ctx_gen),
+      .dc_valid        (dc_valid),
+      .dc_ready        (dc_ready),
+      .dc_ctx          (dc_ctx),
+      .dc_gen          (dc_gen),
+      .dd_valid        (dd_valid),
+      .dd_ready        (dd_ready),
+      .dd_early        (dd_early),
+      .dec_stall_count (dec_stall_count),
+      .dec_iter_count  (dec_iter_count),
+      .buf_wait        (buf_wait),
+      .err_set         (err_set)
   );
 
 endmodule
