@@ -108,8 +108,10 @@ Special cases:
 Quiet buffers and cell counts
 -----------------------------
 
-``buf_quiet[b]`` is low while a beat of buffer ``b`` is in the arrival stage, which is the last stage that touches the
-buffer. A pending first half does not count, because a short packet may leave one behind for good.
+``buf_quiet[b]`` is low while a beat of buffer ``b`` is on the ``fa_*`` inputs or in the arrival stage, which is the
+last stage that touches the buffer. A buffer that is quiet in one cycle therefore has no beat in the arrival stage in
+the next, and the flow sequencer's allocator relies on this when it checks kept buffers a cycle before their grant. A
+pending first half does not count, because a short packet may leave one behind for good.
 
 The assembler keeps no count of cells per bin. A soft buffer's cells are counted per bin when it is decoded, by the
 mapper's decision tally (see below), which leaves defect cells out and splits each bin by the neighbor bit. The LLR
@@ -226,7 +228,7 @@ Rules for the neighbors
 -----------------------
 
 The bound checkers ``erf_soft_asm_checker`` and ``erf_soft_map_checker`` assert these rules, together with the port use,
-read-then-write pairing and written-word map semantics inside the units:
+read-then-write pairing, written-word map semantics and the one-cycle lead of ``buf_quiet`` inside the units:
 
 * The flow sequencer sets up a buffer only while its ``buf_quiet`` bit is high and it is not in ``dec_buf_active``.
 * The intake sends the two halves of a word in order within one packet and no word past ``144 CIRC / 256 - 1``.

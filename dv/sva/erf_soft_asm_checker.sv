@@ -14,6 +14,7 @@ module erf_soft_asm_checker #(
     input logic buf_setup_clear,
     input logic [BUFFERS-1:0] buf_quiet,
     input logic [BUFFERS-1:0] dec_buf_active,
+    input logic arr_valid,
     input logic arr_live,
     input logic arr_half,
     input logic [BUF_W-1:0] arr_buf,
@@ -51,6 +52,10 @@ module erf_soft_asm_checker #(
   else $error("erf_soft_asm: fold write to buffer %0d while it is decoded", arr_buf);
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer
+    // The allocator checks kept buffers a cycle ahead of their grant, so a quiet buffer has no arrival a cycle later.
+    assert property (@(posedge clk) disable iff (rst) buf_quiet[b] |=> !(arr_valid && arr_buf == b))
+    else $error("erf_soft_asm: beat of buffer %0d arrived the cycle after the buffer was quiet", b);
+
     // one user of each port per cycle
     assert property (@(posedge clk) disable iff (rst)
       (fold_read_want || fold_write_want) && arr_buf == b |-> !dec_use[b])
@@ -119,6 +124,7 @@ bind erf_soft_asm erf_soft_asm_checker #(
     .buf_setup_clear(buf_setup_clear),
     .buf_quiet      (buf_quiet),
     .dec_buf_active (dec_buf_active),
+    .arr_valid      (arr_valid_reg),
     .arr_live       (arr_live),
     .arr_half       (arr_half_reg),
     .arr_buf        (arr_buf_reg),

@@ -136,8 +136,10 @@ module erf_flow_alloc (
   wire order_push = order_pop ? push_on_pop : push_on_hold;
 
   // kept buffers
-  // A waiting context's own buffers only get quieter, because none of its reads or decodes is outstanding, so the
-  // check is registered to keep the comparators off the grant path.
+  // The check is registered to keep the comparators off the grant path, which is safe because a kept buffer that is
+  // quiet in one cycle stays quiet in the next. A waiting context starts no read or decode, its kept request comes no
+  // earlier than the generation step that makes its older reads stale, and buf_quiet covers a beat as soon as it
+  // leaves the intake.
   reg [NB-1:0] busy;
   reg [CONTEXTS-1:0] keep_blocked;
   reg [CONTEXTS-1:0] keep_ready_reg;

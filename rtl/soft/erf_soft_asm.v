@@ -339,9 +339,11 @@ module erf_soft_asm (
   assign sb_rd_nbits = sb_rd_nbits_reg;
 
   // quiet buffers
+  // A beat on the fa_* inputs counts as well as one in the arrival stage, so a buffer that is quiet in one cycle has
+  // no arrival in the next. The allocator relies on that when it checks kept buffers a cycle ahead of their grant.
   generate
     for (b = 0; b < BUFFERS; b = b + 1) begin : g_quiet
-      assign buf_quiet[b] = !(arr_valid_reg && (arr_buf_reg == b));
+      assign buf_quiet[b] = !(fa_valid && (fa_buf == b)) && !(arr_valid_reg && (arr_buf_reg == b));
     end
   endgenerate
 
