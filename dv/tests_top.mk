@@ -121,6 +121,14 @@ $(eval $(call top_test,top_random_dead_members,$(call RANDOM_TRAFFIC,dead_member
 $(eval $(call top_test,top_random_carried_5,$(call RANDOM_TRAFFIC,carried_5),5 6,))
 $(eval $(call top_test,top_random_carried_6,$(call RANDOM_TRAFFIC,carried_6),6,CONTEXTS=4))
 
+# stale responses right after an abnormal one, a stale packet while the soft buffer is kept, QUARANTINE over rst
+$(eval $(call top_test,top_stale_after_abnormal,TEST=stale_after_abnormal CASE_DIR=$(TOP_CASES)/stale_after_abnormal,1,CONTEXTS=4))
+$(eval $(call top_test,top_z256_stale_after_abnormal,TEST=stale_after_abnormal CASE_DIR=$(TOP_CASES)/stale_after_abnormal_z256,1,$(HIGH_END)))
+$(eval $(call top_test,top_kept_buffer_quiet,TEST=kept_buffer_quiet CASE_DIR=$(TOP_CASES)/stale_after_abnormal,1,))
+$(eval $(call top_test,top_kept_buffer_quiet_x4,TEST=kept_buffer_quiet CASE_DIR=$(TOP_CASES)/stale_after_abnormal,1,CONTEXTS=4))
+$(eval $(call top_test,top_z256_kept_buffer_quiet,TEST=kept_buffer_quiet CASE_DIR=$(TOP_CASES)/stale_after_abnormal_z256,1,$(HIGH_END)))
+$(eval $(call top_test,top_quarantine_por,TEST=quarantine_por CASE_DIR=$(TOP_CASES)/timing_base,1,))
+
 # Tests that fail for a reason in the known issues. make test runs them and prints their results apart, and they do
 # not fail it.
 KNOWN_FAILING :=

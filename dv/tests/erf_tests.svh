@@ -27,6 +27,7 @@ class erf_tests;
       "dr10_ten_iterations": ten_iterations();
       "soft_step_limits": soft_step_limits();
       "abort_shared_tag", "job_falling_edge", "reset_traffic", "raid_full_load": gaps(name);
+      "stale_after_abnormal", "kept_buffer_quiet", "quarantine_por": faults(name);
       "random_traffic": random_traffic();
       default: erf_log::error($sformatf("unknown test %s", name));
     endcase
@@ -1185,4 +1186,6 @@ class erf_tests;
     erf_log::check(env.irq_level() == 1'b0, "irq high after ERR_CAUSE was cleared");
     env.apb.write(16'h0018, 32'h0);
   endtask
+
+  `include "erf_tests_faults.svh"
 endclass
