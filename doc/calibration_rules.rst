@@ -37,15 +37,16 @@ specification, section Step programs.
 
 A soft step decodes with the LLR table named in its ``llr`` field and with ``reads`` as the read count of the channel hard
 decision. With ``neighbor`` set, the class of a cell is ``8 * n + bin``, where ``n`` is the cell's neighbor bit (below).
-Without a neighbor read in the job, ``n`` is 0. Table 7 uses the buffer's calibrated table. A buffer that has none
-decodes with the static table of its read count (table 5 with ``neighbor`` set).
+Unless a neighbor step has succeeded since the job's last sweep or RAID step, ``n`` is 0. Table 7 uses the buffer's
+calibrated table. A buffer that has none decodes with the static table of its read count (table 5 with ``neighbor`` set).
 
 Threshold sweep
 ---------------
 
 A sweep step releases the context's buffers and sweeps each threshold ``k`` whose bit is set in ``threshold mask`` and
-that the page type uses (lower: slots 0 and 1, middle: 0 to 2, upper: 0 and 1). The thresholds are swept in increasing
-``k``. Threshold ``k`` is read as 16 level senses of its read level, sense ``i`` (0 to 15) at offset ``o[k] + step * (i -
+that the page type uses (lower: slots 0 and 1, middle: 0 to 2, upper: 0 and 1). It also drops the neighbor bits of an
+earlier neighbor step. The thresholds are swept in increasing ``k``. Threshold ``k`` is read as 16 level senses of its
+read level (interface specification, section Read descriptors), sense ``i`` (0 to 15) at offset ``o[k] + step * (i -
 8)``, saturated to -128 to 127. ``step`` is the unsigned ``sweep step`` field. Each sense carries its offset in slot 0 and
 zero in slots 1 to 3. A level sense is never classified as erased or all-zero, but a fail status on one is a dead-die
 escalation, because it is a read of the job's own wordline. The budget check counts all 16 senses of every swept threshold.
@@ -104,16 +105,18 @@ At its reset value of 0 the parabola is used for every valley that is not at an 
 
 A sweep step with no valley at an edge writes *sweep done* and goes on to the next step of the program. A sweep with a
 valley at an edge on any threshold writes *sweep valley at an edge* and takes its failure target, so the program can sweep
-again around the new offset. Every swept offset is replaced in both cases.
+again around the new offset. Every swept offset is replaced in both cases. The top page has no swept threshold. A sweep
+that sweeps no threshold issues no sense, counts as started, writes *sweep done* and goes on to the next step.
 
 Neighbor read
 -------------
 
 A neighbor step releases the context's buffers and senses read level 4 of wordline + 1 at offset 0 (all four slots 0). The
 sensed bit is the cell's neighbor bit ``n``, so ``n`` is 1 where the neighbor is in state 0 to 3 and disturbs the cell
-less. An unprogrammed neighbor reads as all ones. On wordline 4095 the step issues no read and sets every neighbor bit to 1.
-The read is neither classified nor a read of the job's own page, so a fail status on it, or a second short or long packet,
-takes the failure target. A good read writes *reads done, no decode* and goes on to the next step.
+less. An unprogrammed neighbor reads as all ones. The read is neither classified nor a read of the job's own page, so a
+fail status on it, or a second short or long packet, takes the failure target. A good read writes *reads done, no
+decode* and goes on to the next step. On wordline 4095 the step issues no read and sets every neighbor bit to 1. It
+still counts as started, writes *reads done, no decode* and goes on to the next step.
 
 LLR calibration
 ---------------

@@ -175,7 +175,10 @@ Each event source has its own queue, sized so that it can never overflow:
 
 ``erf_flow_select`` picks one event per cycle. A kill (deadline or abort) goes first, then a completion, then the queues
 in round-robin order. A queue head whose context is locked waits, and a head whose generation differs from the
-context's current one is dropped in the same cycle without entering the engine. The single exception is a stale decode
+context's current one is dropped in the same cycle without entering the engine. A read-done event taken by the engine
+is reported to the statistics as ``rsp_taken_valid`` with ``rsp_taken_status``, and one dropped as ``rsp_stale_valid``,
+both from the selection register, and a taken short, long or fail event raises ``SHORT``, ``LONG`` or ``FAIL_STATUS``
+on ``err_set``. So a response counts in its class only if the engine acted on it. The single exception is a stale decode
 result that converged with a good CRC, because it holds an output slot. It passes through the engine without a lock and
 without touching the record, and leaves as a write request with its old generation. The writer then asks to commit,
 is refused, and frees the slot. This happens when a deadline or abort lands in the few cycles between the decoder's
@@ -381,7 +384,7 @@ target.
 The soft assembler reads neighbor bits through the decoder's neighbor buffer name. A primary buffer reads as all zero
 there, a buffer set up for a neighbor read gives its bit 0, and on wordline 4095 the neighbor buffer is set up to read as
 all ones without a read. So a plain decode names its own buffer as the neighbor buffer, the tally of a plain decode lands
-in classes 0 to 7 only, and a neighbor-conditioned decode without a neighbor read sees ``n = 0``.
+in classes 0 to 7 only, and a neighbor-conditioned decode without a neighbor step since the job's last sweep or RAID step sees ``n = 0``.
 
 The calibrated table stays with the primary buffer through later hard and soft steps until a sweep, a neighbor step or
 the end of the job releases it. A table-7 decode of a buffer without one uses the static table of its read count, or
@@ -396,7 +399,8 @@ step also hands its buffers back to the allocator. That one increment is enough 
 started:
 
 * the pending read group, whose remaining reads the issuer drops,
-* issued reads, whose responses the intake drops as stale (they still return their tags and channel credit),
+* issued reads, whose responses the intake drops as stale, and their read-done events still queued, which the selection
+  drops (tags and channel credit are returned either way),
 * a queued decode, which the decoder drops at its head, or a running one, which it aborts,
 * a queued write request, whose commit the flow refuses, so the writer frees the output slot.
 
@@ -432,9 +436,12 @@ context whenever the order is not empty.
 
 A kept request does not enter the order queue, because it takes nothing from anyone. It is granted, round robin among
 the waiting contexts and after any grant from the queue head, once every buffer the context owns is quiet and not read
-by a decode. That check is registered, which is safe because a waiting context has no read or decode of its own
-outstanding, so its buffers can only get quieter. A sweep asks the same way with no buffers, which gives it a grant at
-once and lets its reads start, like every other step's, from the grant.
+by a decode. That check is registered, which is safe because a kept buffer that is quiet in one cycle is still quiet
+in the next. A waiting context starts no read or decode, and its kept request comes in the same cycle as the
+generation step that makes its older reads stale, or later. From the cycle after that step the intake forwards none
+of their beats, and a beat that it forwarded in the cycle of the step already holds ``buf_quiet`` low from the soft
+assembler's input on. A sweep asks the same way with no buffers, which gives it a grant at once and lets its reads
+start, like every other step's, from the grant.
 
 Deadlines, aborts and the commit point
 --------------------------------------

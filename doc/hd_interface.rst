@@ -168,10 +168,13 @@ last beat only. The tag is taken from the first beat.
 A packet that ends with exactly N / 256 beats but without ``TLAST`` (ended by a flagged beat) is a length error too.
 A length error sets ``ERR_CAUSE.LENGTH``.
 
-``s_cw_tready`` is low only while the block is in reset, while it is disabled and no packet is open, and while the
-decoder has no buffer free for the packet's beats. ``s_cw_tready`` never depends on ``s_cw_tvalid``. A good packet that
-follows another packet needs no idle cycle between them. Beats that are dropped are still accepted with
-``s_cw_tready`` high.
+``s_cw_tready`` is low only while the block is in reset, while it is disabled and no packet is open, while the decoder
+has no buffer free for the packet's beats, and while the buffer in the fill role holds a closed packet that waits for
+the wait role. The decoder's four frame buffers take the roles fill, wait, decode and drain in ring order, so an empty
+buffer does not by itself let a packet in. For example, with one frame decoding, one waiting and a closed packet in the
+fill role, ``s_cw_tready`` stays low for the rest of the decode although the fourth buffer is empty. ``s_cw_tready``
+never depends on ``s_cw_tvalid``. A good packet that follows another packet needs no idle cycle between them. Beats that
+are dropped are still accepted with ``s_cw_tready`` high.
 
 Clearing ``CTRL.ENABLE`` stops the input at the next packet boundary. A packet that is open when the block is disabled
 is taken to its end, and frames already inside still finish and leave by the output.

@@ -186,7 +186,9 @@ The sequencer and the DRAM fabric are not reset with the block. Two guards there
 * Tag quarantine. After ``rst`` without ``rst_por``, all 64 read tags are quarantined, because the sequencer can still answer
   reads issued before the reset. A quarantined tag is freed when a response with its tag ends (the response is dropped and
   ``ERR_CAUSE.STALE_TAG`` set), when ``QUARANTINE`` cycles have passed since ``rst`` was released, or when firmware writes
-  ``QUAR_CLEAR``. After ``rst_por`` no tag is quarantined.
+  ``QUAR_CLEAR``. After ``rst_por`` no tag is quarantined. ``QUARANTINE`` keeps its value through ``rst`` and returns to
+  its reset value only with ``rst_por``. Firmware writes ``QUAR_CLEAR`` only once every read issued before the reset has
+  been answered, because a late answer could otherwise land in a read of a new job that was given the same tag.
 * Write-burst guard. If ``rst`` arrives while a DRAM burst is open or write responses are outstanding, the writer remembers
   the beats still owed and the responses still expected. After ``rst`` it sends the owed beats with ``WSTRB`` all zero and
   ``WLAST`` on the last, and consumes the expected responses, before it issues any new write address. ``STATUS.GUARD`` is
@@ -317,13 +319,40 @@ on the offsets beat.
    * - 62:40, 7:6
      - zero
 
-A page read senses the page type's thresholds, threshold ``k`` moved by offset slot ``k``. The offsets beat always
-carries all four offsets of the read, including slots that the page type does not use. Offsets computed from a center and a
-delta saturate to -128 to 127. A level sense senses one read
-level moved by offset slot 0 and returns one bit per cell. The engine issues at most one read every two cycles and at most
-``CAP[c]`` reads outstanding on channel ``c``. A read is outstanding from its address beat until the last beat of its
-response. Reads issued before the last ``rst`` do not count against ``CAP``. A lowered ``CAP`` applies to reads issued
-after the write.
+A page read senses the page type's thresholds, threshold ``k`` moved by offset slot ``k``. The offsets beat always carries
+all four offsets of the read, including slots that the page type does not use. Offsets computed from a center and a delta
+saturate to -128 to 127. A level sense senses one read level moved by offset slot 0 and returns one bit per cell. It
+carries the job's page type in its address beat. The thresholds of the lower, middle and upper pages are these read
+levels:
+
+.. list-table:: Read levels
+   :header-rows: 1
+
+   * - page type
+     - threshold 0
+     - threshold 1
+     - threshold 2
+   * - lower
+     - 1
+     - 5
+     -
+   * - middle
+     - 2
+     - 4
+     - 6
+   * - upper
+     - 3
+     - 7
+     -
+
+The engine issues at most one read every two cycles and at most ``CAP[c]`` reads outstanding on channel ``c``. A read is
+outstanding from its address beat until the last beat of its response. Reads issued before the last ``rst`` do not count
+against ``CAP``. A lowered ``CAP`` applies to reads issued after the write.
+
+A read counts in the record and against the budget from the cycle the engine queues it for ``m_rd``. Its address beat
+follows four cycles later while ``m_rd_tready`` is high, and later while it is low. A queued read is sent even when its
+step or job has ended meanwhile, and its response is stale. With ``m_rd_tready`` held low, a completion record can
+therefore count a read whose descriptor comes after the record.
 
 Read data
 ---------
@@ -354,15 +383,24 @@ A good page read of the job's own page is classified further. It is *erased* whe
 ``ERASED_LIMIT`` and *all-zero* when it has fewer one cells than ``ZERO_LIMIT``. Stripe member reads are classified the same
 way, and an erased or all-zero member fails. Level senses and neighbor reads are never classified.
 
-A response whose tag is free or quarantined is dropped whole, counted, and sets ``ERR_CAUSE.STALE_TAG``. A response whose
-tag belongs to a context that has since left the step that issued it is *stale*: its beats are dropped, its tag and channel
-credit are returned, and nothing else happens. The generation is checked on every beat up to the soft-buffer write, so a
-step abandoned in the middle of a packet receives none of that packet's later beats.
+A response whose tag is free or quarantined is dropped whole, counted in ``STAT_RESP_DROPPED``, and sets
+``ERR_CAUSE.STALE_TAG``. Every other response returns its tag and channel credit when it ends, and the engine decides
+once whether it is live. It is live if its context is still in the step that issued the read when the engine takes the
+response's read-done event, seven or more cycles after the last beat and later while events queue. A live response
+counts in its class and sets the cause of its class (``SHORT``, ``LONG`` or ``FAIL_STATUS``). Otherwise the response is
+*stale*. It is dropped and counted in ``STAT_RESP_DROPPED``, sets no cause, and nothing else happens. A response whose
+step was left before it ended may be dropped at once, and a step left in the middle of a packet receives none of that
+packet's later beats. The first live abnormal response (short, long or fail status) of a step other than a rebuild ends
+the step, so every later response of that step is stale.
 
 Completion records
 ------------------
 
-A completion record is four 64-bit beats with ``TLAST`` on the fourth. The completion queue holds up to ``CONTEXTS`` records.
+A completion record is four 64-bit beats with ``TLAST`` on the fourth. The completion queue holds up to ``CONTEXTS``
+records. While ``m_cpl_tready`` is held low and jobs keep arriving, the engine accepts them until every context holds an
+ended job whose record has no room. By then it has accepted 2 ``CONTEXTS`` + 4 or 2 ``CONTEXTS`` + 5 jobs (12 or 13 at
+``CONTEXTS`` 4). Their records are the queue's ``CONTEXTS`` records, the record held on ``m_cpl``, three
+or four records that wait in the engine ahead of the queue, and one record in every context.
 
 .. list-table:: Completion record
    :header-rows: 1
@@ -419,9 +457,11 @@ A completion record is four 64-bit beats with ``TLAST`` on the fourth. The compl
      - 63:0
      - step trace, eight entries of ``{step[3:0], result[3:0]}``, entry 0 in bits 7:0 the newest
 
-All other bits are zero. Trace entries that were never filled are zero. A step is *started* when its reads or its decode
-are posted. A rerun after a packet error is a new start of the same step. A step refused for budget is not started, but
-it does write a trace entry.
+All other bits are zero. Trace entries that were never filled are zero. The offsets of a bad job refused at acceptance
+(*TLAST*, *unloaded*, *field* or *align*) are 0. A step is *started* when it has passed its budget check and been granted
+its soft buffers (a sweep holds none), before its first read, and an LLR calibration step when it finds a decoded buffer.
+A rerun after a packet error is a new start of the same step. A step refused for budget is not started, but it does write
+a trace entry.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -525,7 +565,7 @@ Step programs
 
 A program is up to 16 steps, each a 64-bit word. A job starts at step 0 of its program. Each step names a failure target,
 the step taken when the step fails. A target of 16 ends the job as uncorrectable, *program exhausted*, and so does reaching a
-step whose opcode is 0.
+step whose opcode is 0. The step after step 15 is the end, so going on from step 15 ends the job the same way.
 
 .. list-table:: Step word
    :header-rows: 1
@@ -544,7 +584,8 @@ step whose opcode is 0.
      - 1 to 30, for every opcode that decodes
    * - 16:14
      - LLR table
-     - 0 hard, 1 to 3 soft 3, 5 and 7, 4 RAID, 5 neighbor-conditioned, 7 calibrated
+     - 0 hard, 1 to 3 soft 3, 5 and 7, 4 RAID, 5 neighbor-conditioned, 7 calibrated. 6 is reserved and must not be used,
+       although the step check does not refuse it.
    * - 17
      - adaptive
      - hard retry: 1 reads at the context's offsets, 0 loads offset set first
@@ -600,28 +641,34 @@ Budget. A step whose reads do not fit in what is left of the job's budget is not
 job completes as uncorrectable, *budget*. The issuer checks the budget again before every single read. Reads issued never
 exceed the budget.
 
-Packet errors. A short or long packet in a reading step reruns the step once, from a load, and only if the budget holds the
-whole step again. Otherwise the trace records the rerun and then *budget*, and the job completes as uncorrectable,
-*budget*. A second short or long packet in the same step takes the failure target. A fail status on a read of the job's own page, an
-all-zero page, and a first syndrome weight above ``SYND_LIMIT`` at the end of the first iteration of the job's first decode,
-are dead-die escalations. They jump to the first RAID step of the program, or without one complete as uncorrectable, *dead
-die*. A stripe member's decode and the decode of a rebuilt page never escalate on the weight, even when one of them is the
-job's first decode. An erased page completes as erased without a decode. A page that is both erased and all-zero (possible only with very
-large limits) counts as erased. Early escalation on the weight wins even when the first iteration holds: the decode then
-reports one iteration, no corrections, and no bias is applied.
+Packet errors. A short or long packet in a reading step reruns the step once, from a load, and only if the budget holds
+the whole step again. Otherwise the trace records the rerun and then *budget*, and the job completes as uncorrectable,
+*budget*. A second short or long packet in the same step takes the failure target. The first live short, long or
+fail-status response of a step other than a rebuild stops the step's remaining reads as it ends. A read that the engine
+queued no later than the cycle after that response's last beat is still sent, its address beat up to five cycles after
+that last beat while ``m_rd_tready`` is high, and its response is stale. A fail status on a read of the job's own page, an
+all-zero page, and a first syndrome weight above ``SYND_LIMIT`` at the end of the first iteration of the job's first
+decode, are dead-die escalations. They jump to the first RAID step of the program, or without one complete as
+uncorrectable, *dead die*. A stripe member's decode and the decode of a rebuilt page never escalate on the weight, even
+when one of them is the job's first decode. An erased page completes as erased without a decode. A page that is both
+erased and all-zero (possible only with very large limits) counts as erased. Early escalation on the weight wins even when
+the first iteration holds: the decode then reports one iteration, no corrections, and no bias is applied.
 
 Decodes. When a decode converges and its CRC is good, the page is written to DRAM and, after an OKAY or EXOKAY response, the
 job completes as corrected. A decode that converges with a bad CRC, or reaches its limit, is a failed decode.
 
-Deadline and abort. A job times out when ``deadline`` cycles have passed since it was accepted. An abort names a job tag and
-hits every running job with that tag. Either one, in time before the commit point, ends the job at once as timeout or
-aborted: reads in flight become stale, a queued or running decode is dropped, and an unstarted DRAM write is dropped. The
-commit point is the first cycle ``m_axi_awvalid`` is asserted for the job's page. After it the job completes with its
-decode outcome (corrected, rebuilt or DRAM error). An abort of a tag with no running job, or of a job already past its
-commit point or completion, has no effect.
+Deadline and abort. A job times out when ``deadline`` cycles have passed since it was accepted. An abort names a job tag
+and hits every running job with that tag. The stop cycle ``t`` is the deadline cycle, the acceptance cycle plus
+``deadline``, or the abort cycle, in which the abort's APB write completes. A stop in time before the commit point ends
+the job as timeout or aborted. A waiting or running decode is dropped, and so is an unstarted DRAM write. The stop
+reaches the read issuer within 10 + ``CONTEXTS`` cycles of ``t``. Reads of the job not queued by then are dropped, and a
+read queued before then is still sent and counts in the record (Read descriptors). A response of the job counts in its
+class only if its last beat came seven or more cycles before ``t``, and every later response of the job is stale (Read
+data). The commit point is the first cycle ``m_axi_awvalid`` is asserted for the job's page. After it the job completes
+with its decode outcome (corrected, rebuilt or DRAM error). An abort of a tag with no running job, or of a job already
+past its commit point or completion, has no effect.
 
-The abort cycle is the cycle its APB write completes, and the deadline cycle is the acceptance cycle plus
-``deadline``. A job stopped at cycle ``t`` completes with an outcome that depends on the phase it was in at ``t``:
+A job stopped at cycle ``t`` completes with an outcome that depends on the phase it was in at ``t``:
 
 .. list-table:: Outcome of a stopped job
    :header-rows: 1
@@ -791,12 +838,15 @@ register and a refused table write. Every access takes at least one wait state.
      - ``STATUS``
      - RO
      - 0x1
-     - 0 ``IDLE`` (no job, decoder and writer idle), 1 ``QUARANTINE`` (a tag quarantined), 2 ``GUARD``, 15:8 number of busy contexts
+     - 0 ``IDLE`` (no job, decoder and writer idle), 1 ``QUARANTINE`` (a tag quarantined), 2 ``GUARD``, 15:8 number of
+       busy contexts. ``IDLE`` is clear from the cycle after the first beat of a job is accepted, and while the rest of a
+       malformed job is discarded.
    * - 0x014
      - ``ERR_CAUSE``
      - RW1C
      - 0
-     - 0 ``STALE_TAG``, 1 ``SHORT``, 2 ``LONG``, 3 ``FAIL_STATUS``, 4 ``BAD_JOB``, 5 ``DRAM``
+     - 0 ``STALE_TAG``, 1 ``SHORT``, 2 ``LONG``, 3 ``FAIL_STATUS``, 4 ``BAD_JOB``, 5 ``DRAM``. ``SHORT``, ``LONG`` and
+       ``FAIL_STATUS`` are set by a live response of that class when the engine takes its read-done event (Read data).
    * - 0x018
      - ``ERR_MASK``
      - RW
@@ -810,7 +860,7 @@ register and a refused table write. Every access takes at least one wait state.
    * - 0x020
      - ``QUARANTINE``
      - RW
-     - 0x10000
+     - 0x10000, by ``rst_por`` only
      - 23:0 quarantine time in cycles
    * - 0x024
      - ``QUAR_CLEAR``
@@ -876,9 +926,10 @@ rules for each are given with it.
      - ``set * 4 + page type``
      - four signed offsets, slot ``k`` in bits ``8k + 7 : 8k``
    * - 0x0A00
-     - static LLR tables
-     - ``table * 4 + class / 4``
-     - byte ``class mod 4`` holds the LLR in bits 4:0; reads return it sign-extended to 8 bits
+     - static LLR tables 0 to 5
+     - ``table * 4 + class / 4``, 0 to 23
+     - byte ``class mod 4`` holds the LLR in bits 4:0; reads return it sign-extended to 8 bits. Words 24 to 63 answer
+       PSLVERR.
    * - 0x0B00
      - bias table
      - ``page type * 16 + threshold * 4 + bin / 4``
@@ -952,19 +1003,19 @@ read of a word above 0x19C, answers PSLVERR. ``rst`` clears every counter.
      - address beats accepted on ``m_rd`` with kind 1 (level sense)
    * - 0x10C
      - ``STAT_RESP_GOOD``
-     - good responses, erased and all-zero pages included
+     - live good responses, erased and all-zero pages included
    * - 0x110
      - ``STAT_RESP_SHORT``
-     - short responses
+     - live short responses
    * - 0x114
      - ``STAT_RESP_LONG``
-     - long responses
+     - live long responses
    * - 0x118
      - ``STAT_RESP_FAIL``
-     - fail-status responses
+     - live fail-status responses
    * - 0x11C
      - ``STAT_RESP_DROPPED``
-     - responses dropped whole or in part: stale ones, and those with a free or quarantined tag
+     - stale responses, and responses with a free or quarantined tag
    * - 0x120
      - ``STAT_DECODES``
      - decodes started
@@ -996,13 +1047,18 @@ read of a word above 0x19C, answers PSLVERR. ``rst`` clears every counter.
      - ``STAT_LATENCY[b]``
      - completion records whose latency falls in bin ``b`` (0 to 15)
 
-Every response on ``s_rdat`` adds one to exactly one of the five response counters, so their sum is the number of
-responses whose last beat was accepted. A completion record is counted, by outcome and by latency, when its beat 1 is
-accepted on ``m_cpl``. Its latency bin is the position of the leading one of the latency field, so bin ``b`` holds
-latencies from ``2^b`` to ``2^(b+1) - 1``. Bin 0 also holds latency 0, and bin 15 holds every latency of ``2^15`` cycles or
-more. A latency of 1,000 cycles, for example, falls in bin 9. Until a counter saturates, the 16 bins add up to the sum of
-the eight ``STAT_JOBS`` counters.
+Every response on ``s_rdat`` adds one to exactly one of the five response counters. A response with a free or quarantined
+tag is counted when it ends. Any other response is counted by the time the engine takes or drops its read-done event (Read
+data). The sum of the five counters therefore trails the number of responses whose last beat was accepted by the responses
+whose read-done event still waits. A completion record is counted, by outcome and by latency, when its beat 1 is accepted
+on ``m_cpl``. Its latency bin is the position of the leading one of the latency field, so bin ``b`` holds latencies from
+``2^b`` to ``2^(b+1) - 1``. Bin 0 also holds latency 0, and bin 15 holds every latency of ``2^15`` cycles or more. A
+latency of 1,000 cycles, for example, falls in bin 9. Until a counter saturates, the 16 bins add up to the sum of the
+eight ``STAT_JOBS`` counters.
 
 A counter shows an event a few cycles after it is seen at the ports. Events in the cycle that the ``STAT_CLEAR`` write
 completes, and later, are always counted. Events in the 16 cycles before may or may not be counted, and older ones are
-gone. A read that follows the clearing write never returns a count from before the clear.
+gone. A read that follows the clearing write never returns a count from before the clear. A response that is counted
+when the engine takes or drops its read-done event is an event of that cycle, in its response counter and, for the causes
+``SHORT``, ``LONG`` and ``FAIL_STATUS``, in ``STAT_ERRORS``. A response that ended long before the clear can therefore
+still be counted after it.

@@ -48,7 +48,8 @@ Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_
 Settings from ``erf_regs`` are plain wires: ``ctrl_enable``, ``table_valid[8]``, ``cap[16*6]``, ``erased_limit[16]``,
 ``zero_limit[16]``, ``synd_limit[16]``, ``dec_mode[4]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
 ``quar_clear`` and ``abort_valid`` with ``abort_tag[16]``. Units set error causes with one-cycle pulses on ``err_set[6]`` (bit
-order of ``ERR_CAUSE``), ORed in ``erf_top``.
+order of ``ERR_CAUSE``), ORed in ``erf_top``. The intake drives only ``STALE_TAG``, as ``err_stale_tag``, and the flow
+sequencer raises ``SHORT``, ``LONG`` and ``FAIL_STATUS`` when it takes a read-done event.
 
 ``dec_mode`` (width ``ERF_DEC_MODE_W``) carries the three arithmetic fields of ``DEC_OFFSET`` to the decoder as
 ``{fine, scale, b[1:0]}``, with the field positions in ``erf_defs.vh``. The decoder control takes it into its command
@@ -98,7 +99,7 @@ Intake and flow sequencer
 
 .. code-block:: text
 
-   rd_done_valid          intake -> flow 1       event at the end of every response that is not stale
+   rd_done_valid          intake -> flow 1       event at the end of every response not yet found stale
    rd_done_ctx            intake -> flow CTX_W
    rd_done_gen            intake -> flow G
    rd_done_status         intake -> flow 3       ERF_RDONE_*
@@ -132,7 +133,7 @@ Flow sequencer and soft assembler
    buf_setup_clear        flow -> soft   1       clear the written-word map
    buf_setup_neighbor     flow -> soft   1       the buffer takes a neighbor read, sb_rd_nbits gives its bit 0
    buf_setup_ones         flow -> soft   1       with neighbor set, reads as all ones without a read (wordline 4095)
-   buf_quiet              soft -> flow   4       no beat of the buffer in the arrival stage
+   buf_quiet              soft -> flow   4       no beat of the buffer on the fa_* inputs or in the arrival stage
 
 A buffer may be granted or cleared only while its ``buf_quiet`` bit is high and no decode reads it.
 
@@ -328,11 +329,14 @@ Statistics
 ----------
 
 ``erf_stats`` owns the window at 0x100 and counts events that already cross the top level: completion records on
-``m_cpl``, descriptors on ``m_rd``, ``rd_done`` events, decoder commands and results, the decoder's free-running
-``stat_stalls`` and ``stat_iters``, and ``err_set``. Two signals exist only for it.
+``m_cpl``, descriptors on ``m_rd``, read-done events taken or dropped by the flow sequencer, decoder commands and
+results, the decoder's free-running ``stat_stalls`` and ``stat_iters``, and ``err_set``. Five signals exist only for it.
 
 .. code-block:: text
 
    rsp_drop_valid         intake -> stats 1      event: a response ended without a read-done event (free,
                                                  quarantined or stale tag)
+   rsp_taken_valid        flow -> stats  1       event: the engine took a read-done event
+   rsp_taken_status       flow -> stats  3       its status, ERF_RDONE_*
+   rsp_stale_valid        flow -> stats  1       event: a queued read-done event was dropped as stale
    buf_wait               flow -> stats  CONTEXTS  context waits for a buffer grant

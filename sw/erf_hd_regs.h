@@ -16,7 +16,7 @@
 #define ERF_HD_REG_ERR_CAUSE       0x020u
 #define ERF_HD_REG_ERR_MASK        0x024u
 
-/* ID, release 0.1 */
+/* ID, release 1.0 */
 #define ERF_HD_ID_VALUE                0x48444310u
 #define ERF_HD_ID_IDENTIFIER_SHIFT     8
 #define ERF_HD_ID_IDENTIFIER_MASK      0xFFFFFF00u
