@@ -22,28 +22,32 @@ Targets and sign-off
      - best figure
      - state
    * - Timing at 450 MHz with ideal wires (``make synth``)
-     - worst endpoint -73 ps, total negative slack -91 ps (best -8 ps), layout estimate met by 35 ps
+     - worst endpoint -27 ps, total negative slack -112 ps (best -8 ps), layout estimate met by 7 ps
        (``make synth-full``)
      - Missed. The decision stage of the flow sequencer's engine now starts from flags that stage 2 decodes, which took
        the generation path of the run after the release from -231 ps (total -1,225 ps) off the three worst endpoints
-       of the sequencer. The three worst are now in the event selection, from the read pointer of the intake's job
-       FIFO through the job's lock check and the source arbiter into a queue's behind pointer (-73 ps) and count
-       (-4 ps). Before, the event selection had three attempts, which took its old worst path from -155 ps to a
-       positive slack, and a head register for the job's context, tried once more, made the selection worse. Every
-       other unit meets. The timing document, section Paths that still miss, gives the path and the next steps.
-       Figures move by up to about 150 ps between runs of nearly identical RTL.
+       of the sequencer. The three worst are now in the event selection, from the head register of the decode-result
+       queue through the source arbiter and the pop into two bits of the allocator's grant queue head (-27 ps) and a
+       context lock (-23 ps). In the run before the last changes, which count responses in the event selection and
+       extend the soft assembler's quiet check to its input stage, they were a queue's behind pointer (-73 ps) and count (-4 ps). Before,
+       the event selection had three attempts, which took its old worst path from -155 ps to a positive slack, and a
+       head register for the job's context, tried once more, made the selection worse. Every other unit meets. The
+       timing document, section Paths that still miss, gives the paths and the next steps. Figures move by up to about
+       150 ps between runs of nearly identical RTL.
    * - Fast-corner hold margin
-     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 7.47 ps in ``erf_flow_seq``
+     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 8.66 ps in ``erf_flow_seq``
        (``make pnr-erf_flow_seq``)
      - Met, but thin.
    * - Sign-off after the release
-     - two changed units laid out again and signed off
-     - The flow sequencer and the output buffer, the only units whose RTL changed after the release, were laid out
-       again (``make pnr-erf_flow_seq``, ``make pnr-erf_obuf``) and signed off, the sequencer after its last change to
-       the decision stage. The top's netlist of the current RTL passed both gate-level tests. ``make targets`` gave the
-       release figures again on the RTL before that last change, which left the completion logs of the sequencer's
-       top-level tests unchanged, and was not run after it. The other eleven units were not laid out again, so
-       ``make pnr`` as a whole has not run on the current RTL. Their layout figures are those of the release run.
+     - six changed units laid out again and signed off
+     - The six units whose RTL changed after the release (the flow sequencer, the output buffer, the intake, the
+       statistics, the soft assembler and the register unit) were laid out again on their current RTL
+       (``make pnr-UNIT``) and signed off at both corners, each routed netlist proved equal to its RTL. The top's
+       netlist of the current RTL passed both gate-level tests (``make pnr-synth-top pnr-gate-netlist pnr-gate-reset
+       pnr-gate-test``). The other seven units were not laid out again, so ``make pnr`` as a whole has not run on the
+       current RTL. Their layout figures are those of the release run. ``make targets`` gave the release figures again
+       on the RTL before the sequencer's last change to the decision stage, and was not run after it or after the
+       later changes to the counting of stale responses, the soft assembler's quiet buffers and ``QUARANTINE``.
    * - Top-level layout and IR drop
      - not measured
      - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,

@@ -2,7 +2,7 @@ Layout
 ======
 
 Suhl-ERF is laid out unit by unit. At ``CIRC`` 64, the size the specification gives for place and route, ``erf_top``
-synthesizes to 358,760 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
+synthesizes to 368,022 cells (``pnr-synth-top`` in ``make pnr``), far past the 40,000 cells up to which a block is laid
 out whole. ``make pnr`` therefore takes each of the 13 unit modules that ``erf_top`` instantiates, synthesizes it on its
 own with the parameters that ``erf_top`` gives it, and lays it out with the stock OpenROAD-flow-scripts for ASAP7. The
 routed netlist of every unit is then proved equal to the unit's RTL. Finally the synthesized netlist of the whole
@@ -248,15 +248,17 @@ wrapper as they do to the RTL.
 Results
 -------
 
-Eleven rows come from one run of ``make pnr`` on the release RTL. The flow sequencer and the output buffer changed after
-the release, so their rows come from later runs of ``make pnr-erf_flow_seq`` and ``make pnr-erf_obuf`` on the current
-RTL. No other unit's RTL has changed since the release. Cells are the placed standard cells with the tap cells and the
-buffers of the repairs, without fill. Slacks are in ps, after extraction of the routed design. Layout and proof times
-are wall-clock seconds on a shared machine, on four threads for the release run and on three for the two later runs,
-which also shared the machine with more jobs, so their times are not comparable with the others. Every unit routes with
+Seven rows come from one run of ``make pnr`` on the release RTL, whose units have not changed since. The output
+buffer's row comes from a later run of ``make pnr-erf_obuf`` on its current RTL. The register unit, the intake, the
+statistics, the soft assembler and the flow sequencer changed after that, and their rows come from runs of ``make
+pnr-erf_regs``, ``make pnr-erf_intake``, ``make pnr-erf_stats``, ``make pnr-erf_soft_asm`` and ``make pnr-erf_flow_seq``
+on the current RTL. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without
+fill. Slacks are in ps, after extraction of the routed design. Layout and proof times are wall-clock seconds on a shared
+machine, on four threads for the release run, on three for the output buffer, and on two to four for the five latest
+runs, which shared the machine with other jobs, so their times are not comparable with the others. Every unit routes with
 no DRC violation and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no
-timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 500,327 cells, 123 RAM
-macros and 102,253 um\ :sup:`2` of cell and macro area.
+timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 506,555 cells, 123 RAM
+macros and 102,678 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -274,29 +276,29 @@ macros and 102,253 um\ :sup:`2` of cell and macro area.
      - layout (s)
      - equivalence (s)
    * - ``erf_regs``
-     - 2,279
+     - 2,268
      - 0
-     - 255
-     - 620
-     - 21.6
-     - 726
-     - 21.51
+     - 253
+     - 688
+     - 21.5
+     - 757
+     - 21.54
      - 0
      - 0
-     - 37
-     - equal (1)
+     - 66
+     - equal (3)
    * - ``erf_intake``
-     - 3,831
+     - 3,966
      - 0
-     - 473
-     - 321
-     - 23.0
-     - 592
-     - 15.36
+     - 480
+     - 305
+     - 28.3
+     - 585
+     - 15.61
      - 0
      - 0
-     - 40
-     - equal (1)
+     - 81
+     - equal (4)
    * - ``erf_cpl``
      - 4,339
      - 6
@@ -334,17 +336,17 @@ macros and 102,253 um\ :sup:`2` of cell and macro area.
      - 135
      - equal (6)
    * - ``erf_stats``
-     - 8,663
+     - 8,676
      - 0
-     - 1,103
-     - 389
-     - 35.6
-     - 713
-     - 11.30
+     - 1,105
+     - 398
+     - 32.2
+     - 735
+     - 10.35
      - 0
      - 0
-     - 42
-     - equal (2)
+     - 60
+     - equal (4)
    * - ``erf_thr_cal``
      - 26,735
      - 6
@@ -358,17 +360,17 @@ macros and 102,253 um\ :sup:`2` of cell and macro area.
      - 71
      - equal (4)
    * - ``erf_soft_asm``
-     - 25,926
+     - 30,446
      - 12
-     - 21,653
-     - 734
-     - 73.3
-     - 1115
-     - 23.01
+     - 21,946
+     - 613
+     - 48.8
+     - 730
+     - 22.89
      - 0
      - 0
-     - 81
-     - equal (6)
+     - 267
+     - equal (14)
    * - ``erf_llr_map``
      - 40,944
      - 2
@@ -418,25 +420,26 @@ macros and 102,253 um\ :sup:`2` of cell and macro area.
      - 167
      - equal (22)
    * - ``erf_flow_seq``
-     - 156,752
+     - 158,323
      - 22
-     - 24,048
-     - 58
-     - 40.6
-     - 454
-     - 7.47
+     - 24,174
+     - 116
+     - 30.9
+     - 490
+     - 8.66
      - 0
      - 0
-     - 433
-     - equal (70)
+     - 423
+     - equal (59)
 
 The tightest figures are the hold slacks at the fast corner (2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``,
-7.36 ps in ``erf_ldpc_dec`` and 7.47 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
-corner (58 ps). Against the release run, the flow sequencer grew by 2,919 cells and lost 98 ps of setup slack at the
-slow corner and 0.19 ps of hold slack at the fast one, with the settings of that run unchanged. Its row comes from the
-run on the RTL that decodes the engine's event kind in stage 2. In that run the worst setup endpoint at the slow corner
-is the ``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit that the change does
-not touch. The run before the change gave 158,443 cells, 146 ps and 6.77 ps.
+7.36 ps in ``erf_ldpc_dec`` and 8.66 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
+corner (116 ps), with the settings of the release run unchanged. The flow sequencer's worst setup endpoint at the slow
+corner is the ``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit. The same
+unit gave 156,752 cells, 58 ps and 7.47 ps on the RTL before the event selection reported the read-done events it takes
+and drops, and 158,443 cells, 146 ps and 6.77 ps before the engine's event kind moved to stage 2. The soft assembler
+came out 4,520 cells larger than in the release run, with its margins kept, and where the cells went was not looked
+into.
 
 The decoder and the flow sequencer closed only with the settings of their own described under Macro pin edges. In
 attempt 3 of both units nearly all of the violations lay on M4 within 0.5 um of a macro pin edge. In the decoder they
@@ -515,9 +518,10 @@ In attempt 3 of the decoder the power grid also left two short rail pieces in on
 straps, so a cell placed on them would have had no supply. With the rows out of the channels no such rail is left in
 either unit.
 
-At gate level the netlist of ``erf_top`` (358,760 cells at CIRC 64), synthesized by ``pnr-synth-top`` from the RTL
-before the flow engine's event kind moved to stage 2, passed both tests. They have not been run on the newer RTL. The reset test checked 2,010 samples of the control outputs with no unknown value
-and read both registers as expected. The top-level test ran four jobs to completion with 2,251 checks and no error.
+At gate level the netlist of ``erf_top`` of the current RTL (368,022 cells at CIRC 64, from ``pnr-synth-top``)
+passed both tests in one run of ``make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test``. The reset test
+checked 2,010 samples of the control outputs with no unknown value and read both registers as expected. The top-level
+test ran four jobs to completion with 2,255 checks and no error.
 
 The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,311 cells, 192 ``fakeregfile_32x46`` tiles, from
 ``pnr-hd-synth-top``) passed both of its tests in one run of ``make pnr-hd-gate``. The reset test checked 201 samples

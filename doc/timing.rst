@@ -15,8 +15,9 @@ to find paths that would be hard to close in layout.
 After a run of ``make synth``, ``make timing-doc`` rewrites the results and the list of timing exceptions below from
 that run's reports and from the SDC, so every figure in them comes from one run. The paths we fixed are kept by hand.
 The results below come from ``make synth-full``, the part of ``make synth`` that synthesizes ``erf_top``, run on the
-RTL after the release, with its changes to the flow sequencer and the output buffer and with the event's kind decoded
-in engine stage 2 of the flow sequencer.
+RTL after the release, with its changes to the flow sequencer and the output buffer, with the event's kind decoded
+in engine stage 2 of the flow sequencer, and with the response counts taken from the event selection, the soft
+assembler's quiet buffers covering its input stage and ``QUARANTINE`` reset by ``rst_por`` only.
 
 .. begin generated part
 .. Written by syn/timing_doc.py (make timing-doc) from one synthesis run and syn/erf.sdc. Edit the script, not
@@ -40,114 +41,114 @@ of ``erf_top``, and the slack is that of its worst endpoint with ideal clocks an
      - worst endpoint
    * - ``u_axi``
      - ``erf_axi_wr``
-     - 2,761
-     - 406
+     - 2,756
+     - 405
      - 0
-     - 237
+     - 157
      - ``u_axi/awaddr_reg[0]$_SDFFE_PP0P_/D``
    * - ``u_cal``
      - ``erf_thr_cal``
-     - 19,612
-     - 3,337
+     - 19,711
+     - 3,345
      - 6
-     - 180
+     - 192
      - ``u_cal/u_llr.count_zeros_reg[16]$_DFF_P_/D``
    * - ``u_cpl``
      - ``erf_cpl``
-     - 2,064
+     - 2,061
      - 676
      - 6
-     - 106
-     - ``u_cpl/latency_reg[31]$_SDFFE_PP0P_/D``
+     - 212
+     - ``u_cpl/latency_reg[30]$_SDFFE_PP0P_/D``
    * - ``u_dec``
      - ``erf_ldpc_dec``
-     - 230,110
-     - 77,999
+     - 229,847
+     - 78,011
      - 237
-     - 148
-     - ``u_dec/u_code_table.u_pass2_ram.g_flops.rdata_reg[4]$_DFFE_PP_/D``
+     - 161
+     - ``u_dec/u_q_ram.g_macros.read_row_reg$_DFFE_PP_/D``
    * - ``u_flow``
      - ``erf_flow_seq``
-     - 117,651
-     - 20,554
+     - 118,386
+     - 20,637
      - 22
-     - -73
-     - ``u_flow/u_select.g_queue[5].u_queue.behind_reg$_SDFFE_PP0P_/D``
+     - -27
+     - ``u_flow/u_alloc.u_grants.head_reg[10]$_DFFE_PP_/D``
    * - ``u_intake``
      - ``erf_intake``
-     - 2,996
-     - 418
+     - 2,950
+     - 415
      - 0
-     - 773
-     - ``u_intake/fa_half$_DFFE_PP_/D``
+     - 664
+     - ``u_intake/s2_ctx_reg[1]$_DFFE_PP_/D``
    * - ``u_issue``
      - ``erf_read_issue``
-     - 32,578
-     - 4,667
+     - 32,460
+     - 4,670
      - 0
-     - 85
-     - ``u_issue/u_arb.mask_reg[31]$_SDFFE_PP1P_/D``
+     - 113
+     - ``u_issue/u_arb.mask_reg[13]$_SDFFE_PP1P_/D``
    * - ``u_llr``
      - ``erf_llr_map``
-     - 72,441
-     - 15,138
+     - 72,266
+     - 15,080
      - 2
-     - 441
-     - ``u_llr/tally_cells_reg[10][14]$_DFFE_PP_/D``
+     - 409
+     - ``u_llr/t2_ones_reg[316]$_DFFE_PP_/D``
    * - ``u_obuf``
      - ``erf_obuf``
-     - 6,083
-     - 3,677
+     - 6,326
+     - 3,708
      - 8
-     - 1,151
-     - ``u_obuf/u_crc.stage1_partial_reg[227]$_SDFFE_PP0P_/D``
+     - 983
+     - ``u_obuf/col_index_reg[2]$_SDFFE_PP0P_/D``
    * - ``u_raid``
      - ``erf_raid``
-     - 58,154
-     - 13,782
+     - 57,305
+     - 13,739
      - 16
-     - 162
-     - ``u_raid/rank_reg[26][3]$_SDFFE_PP0P_/D``
+     - 46
+     - ``u_raid/rank_reg[26][4]$_SDFFE_PP0P_/D``
    * - ``u_regs``
      - ``erf_regs``
-     - 1,425
-     - 198
+     - 1,386
+     - 195
      - 0
-     - 351
-     - ``u_regs/cap_reg[14][0]$_SDFFE_PP0P_/D``
+     - 187
+     - ``u_regs/prdata_reg[24]$_SDFFE_PP0P_/D``
    * - ``u_soft``
      - ``erf_soft_asm``
-     - 21,538
-     - 36,085
+     - 20,953
+     - 36,041
      - 12
-     - 651
-     - ``u_soft/written_reg[0][16]$_SDFF_PP0_/D``
+     - 571
+     - ``u_soft/g_buffer[3].u_ram.g_macros.g_row[0].g_col[0].u_tile.g_fakeram7_256x256.u_macro/addr_in[5]``
    * - ``u_stats``
      - ``erf_stats``
-     - 7,125
-     - 1,009
+     - 7,145
+     - 1,011
      - 0
-     - 145
+     - 177
      - ``u_stats/iter_step_reg[30]$_SDFF_PP0_/D``
    * - (top)
      - ``erf_top``
-     - 95
+     - 98
      - 8
      - 0
      - -
      -
    * - total
      -
-     - 574,633
-     - 177,953
+     - 573,650
+     - 177,940
      - 309
-     - -73
-     - ``u_flow/u_select.g_queue[5].u_queue.behind_reg$_SDFFE_PP0P_/D``
+     - -27
+     - ``u_flow/u_alloc.u_grants.head_reg[10]$_DFFE_PP_/D``
 
 The RAM macros are 24 fakeram7_128x64, 14 fakeram7_256x256, 12 fakeram_32x46, 9 fakeram_64x20, 141 fakeregfile_128x64,
-109 fakeregfile_32x46. The design holds 128,784 registers. The layout estimate meets the 2,222 ps clock by 35 ps, and
-its latest path runs from ``u_flow/u_engine.u_act.p4_ctx[3]$_DFF_P_/QN`` to ``u_issue/slots_used_reg[1]$_SDFF_PP0_/D``.
-With ideal clocks and wires by fan-out, before any repair, the worst slack is -73 ps and the total negative slack -91
+109 fakeregfile_32x46. The design holds 128,783 registers. The layout estimate meets the 2,222 ps clock by 7 ps, and its
+latest path runs from ``u_flow/u_engine.u_act.p4_ctx[2]$_DFF_P_/QN`` to ``u_issue/u_arb.mask_reg[13]$_SDFFE_PP1P_/D``.
+With ideal clocks and wires by fan-out, before any repair, the worst slack is -27 ps and the total negative slack -112
 ps.
 
 Timing exceptions
@@ -357,12 +358,13 @@ and the decoder's address path fails again.
 Paths that still miss
 ---------------------
 
-These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 35 ps. The slack is
+These fail only in the ideal timing, and the layout estimate of the same run meets the clock by 7 ps. The slack is
 that of the run in the results above. The best slack is the best seen over the runs made while fixing these paths.
 Figures of one path move by up to about 150 ps between runs whose RTL differs only in other units, so a single run
-decides little. A full run reports only the three worst endpoints of each unit. In the run above they are the behind
-pointer and two count bits of the same queue. They add up to -80 ps of the total negative slack of -91 ps, so the
-endpoints that the reports do not name fail by 11 ps in all.
+decides little. A full run reports only the three worst endpoints of each unit. In the run above they are two bits of
+the allocator's grant queue head and a context lock of the selection, all reached from the head register of the
+decode-result queue through the source arbiter and the pop. They add up to -78 ps of the total negative slack of
+-112 ps, so the endpoints that the reports do not name fail by 34 ps in all.
 
 .. list-table::
    :header-rows: 1
@@ -377,9 +379,14 @@ endpoints that the reports do not name fail by 11 ps in all.
      - -8
      - ``rtl/flow/erf_flow_select.v``
    * - the same start as the row above into a queue's behind pointer and count (``u_flow``, ``g_queue[5]``)
-     - -73, -4, -4
+     - not among the three worst of ``u_flow``
      - -36 (release run)
      - ``rtl/flow/erf_flow_queue.v``
+   * - head register of the decode-result queue through the source arbiter and the pop into the allocator's grant
+       queue head and a context lock (``u_flow``)
+     - -27, -27, -23
+     - -27 (this run, not worked on)
+     - ``rtl/flow/erf_flow_select.v``, ``rtl/flow/erf_flow_alloc.v``
 
 The generation path of the run after the release had 22 cells from ``p3_type`` in ``erf_flow_engine_fetch`` to
 ``p4_gen_next`` in ``erf_flow_engine_act``. Five of its nets drove 129, 125, 56, 60 and 71 loads and took about 1.3 ns
@@ -410,7 +417,7 @@ while moving the decode to stage 2 gave these worst endpoints, each on the RTL o
      - -200
      - -2,991
      - a queue head's ``fresh_reg`` in the selection, from a context generation
-   * - the unlock match chosen by the pop (results above)
+   * - the unlock match chosen by the pop
      - -73
      - -91
      - a queue's behind pointer, from the job FIFO's read pointer
@@ -419,6 +426,11 @@ A further run kept the context of the head job in a head register of the intake'
 starts from flops. It gave -160 ps and a total of -10,931 ps at the head register of another queue, reached from a
 context generation through the grant's check in the same cycle, the source arbiter and the pop, and its layout estimate
 was met by 2 ps. We dropped that change, and the RTL of the results above does not have it.
+
+The run of the results above followed the unlock match by two more changes. The counting of responses in the event
+selection adds a register load on the read-done queue's drop, and the soft assembler's input stage in ``buf_quiet``
+adds one gate before the allocator's grant. The worst endpoint moved within the spread between runs named above, and
+no path was worked on for it.
 
 The decision stage after the change was proved equal to the one before it for every input, with the miter of
 ``dv/formal/erf_flow_decide_equiv.sby`` (``dv/formal/erf_flow_decide_equiv.sh``, reference the commit before the
@@ -430,8 +442,8 @@ identical before and after the change, times, records and latencies included.
 Before the change, the sequencer synthesized alone at full size (``make synth-unit UNIT=erf_flow_seq
 PARAMS="CIRC=256 CONTEXTS=32 SOFT_BITS=3 STRIPE_MAX=31"``), which keeps its own units apart where the full run flattens
 them inside ``u_flow``, met on the generation path by 61 ps, and its only failing endpoint was the registered
-generation check of a queue head (the first row) at -31 ps, with a layout estimate met by 3 ps. On the RTL of the
-results above the same run meets with 74 ps to spare and no negative slack, and its layout estimate is met by 12 ps.
+generation check of a queue head (the first row) at -31 ps, with a layout estimate met by 3 ps. On the RTL with the
+kind decoded in stage 2 the same run met with 74 ps to spare and no negative slack, and its layout estimate is met by 12 ps.
 Its worst endpoint is the one-hot head of the allocator's request order, reached from the ``dec_buf_active`` input.
 The engine's worst endpoint there is a phase bit of the stage-4 record at 112 ps, and the selection's is a queue count
 at 109 ps, reached from the job FIFO's read pointer.

@@ -66,7 +66,7 @@ and `sw/erf_regs.h` gives the same fields to firmware.
   through DPI-C to walk every register and table window against the interface document.
 
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
-359,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
+368,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
 from the one `syn/config.mk` and `syn/erf.sdc`, signed off at the slow and the fast corner, and its routed netlist is
 proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
 [doc/known_issues.rst](doc/known_issues.rst) lists the targets that are missed with everything else that is open.
@@ -193,23 +193,23 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | median NAND reads per recovered page, adaptive program | 3 | at most 5 | `make targets` |
 | latency p50 / p90 / p99, adaptive program | 111,647 / 200,442 / 452,711 cycles | printed beside the static program | `make targets` |
 | latency p50 / p90 / p99, static program | 267,788 / 357,175 / 401,885 cycles (257 of 300 recovered, median 11 reads) | reference | `make targets` |
-| full-size synthesis, ASAP7 slow corner | 574,633 cells, 177,953 um2, 309 RAM macros | | `make synth-full` |
-| clock, layout estimate of synthesis | 450 MHz met by 35 ps | 450 MHz | `make synth-full` |
-| clock, ideal wires before repair | worst endpoint -73 ps (flow sequencer's event selection, from the job FIFO into a queue's behind pointer), total negative slack -91 ps, every other unit met | no negative slack (missed) | `make synth-full` |
-| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 500,327 cells, 123 RAM macros, 102,253 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
-| worst slack over the units, slow corner (WC) | setup 58 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
-| worst slack over the units, fast corner (BC) | setup 454 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
-| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-erf_flow_seq` and `make pnr-erf_obuf` (current RTL) |
-| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
+| full-size synthesis, ASAP7 slow corner | 573,650 cells, 177,940 um2, 309 RAM macros | | `make synth-full` |
+| clock, layout estimate of synthesis | 450 MHz met by 7 ps | 450 MHz | `make synth-full` |
+| clock, ideal wires before repair | worst endpoint -27 ps (flow sequencer, from the decode-result queue's head through the event selection into the allocator's grant queue), total negative slack -112 ps, every other unit met | no negative slack (missed) | `make synth-full` |
+| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 506,555 cells, 123 RAM macros, 102,678 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-UNIT` for the six units changed since (current RTL) |
+| worst slack over the units, slow corner (WC) | setup 116 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| worst slack over the units, fast corner (BC) | setup 490 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
+| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-UNIT` for the six units changed since (current RTL) |
+| synthesized top at gate level, CIRC 64, current RTL | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
-other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis, layout and target
-figures come from runs of the RTL after release 1.0, whose changes (the sequencer's phase check of a budget cut, the
-output buffer's refusal of a second slot and the refill of rebuild landing buffers) touch only the flow sequencer and
-the output buffer. These two units were laid out again and signed off, and the eleven other units keep the layout
-figures of the release run, because their RTL is unchanged. The target figures and the rebuild times came out the same
-as in the release runs. `make targets` ran before the last change to the sequencer's decision stage, which moved its
-decoding of each event one stage earlier and left the completion logs of its top-level tests unchanged. The rebuild times come from the tests named beside them. The two decoder rows were not run
-again.
+other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis and gate-level
+figures come from runs of the current RTL. Six units have changed since release 1.0 (the flow sequencer, the output
+buffer, the intake, the statistics, the soft assembler and the register unit). Each of them was laid out again and
+signed off on its current RTL, and the seven other units keep the layout figures of the release run, because their RTL
+is unchanged. `make targets` last ran before the flow sequencer's decision stage moved its decoding of each event one
+stage earlier, and it was not run after that change or after the later ones, which change the counting of stale
+responses, the soft assembler's quiet buffers and the reset of `QUARANTINE`. Its figures came out the same as in the
+release run. The rebuild times come from the tests named beside them. The two decoder rows were not run again.
 The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
