@@ -67,13 +67,15 @@ class erf_env;
     join_none
   endtask
 
-  // Notes a cycle in which the engine offers a completion beat, a write address or write data that is not taken.
+  // Notes a cycle in which the engine offers a completion beat, a write address, write data or a descriptor beat that
+  // is not taken.
   // The testbench top calls it from a static process, since one forked here would change the random draws of every
   // process started after it.
   function void note_holds();
     if (cpl_agent.vif.tvalid === 1'b1 && cpl_agent.vif.tready !== 1'b1) sb.cpl_held.push_back(ctl.cycle);
     if (dram.vif.awvalid === 1'b1 && dram.vif.awready !== 1'b1) sb.aw_held.push_back(ctl.cycle);
     if (dram.vif.wvalid === 1'b1 && dram.vif.wready !== 1'b1) sb.w_held.push_back(ctl.cycle);
+    if (!ctl.rst && seq.rd_vif.tvalid === 1'b1 && seq.rd_vif.tready !== 1'b1) sb.rd_held.push_back(ctl.cycle);
   endfunction
 
   task forward_records();

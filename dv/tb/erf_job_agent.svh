@@ -41,7 +41,7 @@ class erf_job;
   bit exp_optional[$];  // reads the engine may or may not issue after a step stops early
   bit exp_late[$];  // reads that may still be out when the job ends, so their responses may be stale
   bit loose_reads;  // the model's read count of this job is a lower bound
-  longint abnormal_cycle = -1;  // the last short, long or fail-status response of the job
+  longint abnormal_cycle = -1;  // last beat of the abnormal response that last ended a step of the job
   bit unknown_path;  // an earlier job left retry state or read disturb other than the model's
   bit check_desc;
   bit [63:0] got_record[4];

@@ -3,6 +3,11 @@
 class erf_scoreboard;
   // cycles by which the commit point may follow a stop that came too late to prevent it
   localparam int STOP_MARGIN = 4;
+  // cycles from an abnormal response's last beat to the last address beat of a read its step still sends, while the
+  // descriptor stream is ready
+  localparam int STEP_END_MARGIN = 5;
+  // cycles by which a response's last beat must come before its job's stop for the response to count
+  localparam int STOP_LEAD = 7;
 
   virtual erf_tb_ctl_if ctl;
   erf_dram_model        dram;
@@ -32,10 +37,12 @@ class erf_scoreboard;
   bit            [ 5:0] causes;
   bit            [ 5:0] maybe_causes;
 
-  // Cycles in which a completion beat, a write address or write data waited for its ready, in cycle order
+  // Cycles in which a completion beat, a write address, write data or a descriptor beat waited for its ready, in
+  // cycle order
   longint               cpl_held                         [$];
   longint               aw_held                          [$];
   longint               w_held                           [$];
+  longint               rd_held                          [$];
 
   function new(virtual erf_tb_ctl_if ctl, erf_dram_model dram, int z, int contexts);
     this.ctl = ctl;
@@ -97,25 +104,27 @@ class erf_scoreboard;
     else stat[1]++;
   endfunction
 
-  // A response to a read from before the last rst, or to no read, is dropped and sets STALE_TAG. One whose job
-  // has ended or been stopped is stale and dropped without a cause. Every other response counts by its class.
+  // A response to a read from before the last rst, or to no read, is dropped and sets STALE_TAG. One whose job has
+  // completed, or whose step the job has left, is stale: it is dropped and sets no cause. Every other response counts
+  // by its class.
   //
-  // A job whose step may stop early can have responses of that step still in flight, which are then stale. So can a
-  // job past its deadline that has not completed, a read that the model says may be out when its job ends, and a read
-  // that was out when a short, long or fail-status response of its job ended, since that response may have ended the
-  // step. Such responses count either way.
+  // The first short, long or fail-status response of a step ends the step. A read queued by then belongs to the
+  // ended step, and its response is stale. Its address beat comes up to STEP_END_MARGIN cycles after that response's
+  // last beat, plus one for every cycle in which a descriptor beat waited for its ready. A failed stripe member is
+  // read again and leaves the rebuild running, so member reads neither end a step nor become stale this way. Every
+  // response of a stopped job that ends less than STOP_LEAD cycles before the stop, or after it, is stale.
   function void response_done(erf_read read, bit current);
     int class_word;
     bit [5:0] cause;
     bit either;
+    longint stop;
     if (!current || read.epoch < 0) begin
       stat[7]++;
       stat[15]++;
       causes[0] = 1'b1;
       return;
     end
-    if (read.job != null && (read.job.completions != 0 || read.job.stop_cycle >= 0 &&
-                             read.job.stop_cycle <= ctl.cycle)) begin
+    if (read.job != null && read.job.completions != 0) begin
       stat[7]++;
       return;
     end
@@ -126,10 +135,35 @@ class erf_scoreboard;
       default: class_word = 6;
     endcase
     cause = class_word == 3 ? 6'd0 : 6'(1 << (class_word - 3));
-    either = read.job != null && (read.job.loose_reads || read.late || read.issue_cycle <= read.job.abnormal_cycle ||
-                                  read.job.accept_cycle >= 0 && read.job.deadline() != 0 &&
-                                  ctl.cycle >= read.job.accept_cycle + longint'(read.job.deadline()));
-    if (read.job != null && class_word != 3) read.job.abnormal_cycle = ctl.cycle;
+    either = 0;
+    if (read.job != null) begin
+      erf_job job = read.job;
+      stop = stopped_at(job);
+      if (stop >= 0 && ctl.cycle > stop - STOP_LEAD) begin
+        erf_log::note($sformatf("job 0x%04h read %0d stale: %s response ended at cycle %0d, job stopped at %0d",
+                                job.tag, read.job_read, read.resp.name(), ctl.cycle, stop));
+        stat[7]++;
+        return;
+      end
+      if (!read.member && job.abnormal_cycle >= 0 && (read.addr_cycle <= job.abnormal_cycle ||
+          read.addr_cycle <= job.abnormal_cycle + STEP_END_MARGIN +
+          held_between(rd_held, job.abnormal_cycle, read.addr_cycle))) begin
+        erf_log::note($sformatf("job 0x%04h read %0d stale: %s response ended at %0d, address beat %0d, step end %0d",
+                                job.tag, read.job_read, read.resp.name(), ctl.cycle, read.addr_cycle,
+                                job.abnormal_cycle));
+        stat[7]++;
+        return;
+      end
+      if (!read.member && class_word != 3) begin
+        erf_log::note($sformatf("job 0x%04h read %0d ends its step with a %s response at cycle %0d", job.tag,
+                                read.job_read, read.resp.name(), ctl.cycle));
+        job.abnormal_cycle = ctl.cycle;
+      end
+      // A job with optional reads in the model may have left a step early on an erased or all-zero page, which the
+      // testbench does not classify, or read its stripe in another order. A late member read may be out when some
+      // order of the rebuild ends the job.
+      either = job.loose_reads || read.late;
+    end
     if (either) begin
       stat_slack[class_word]++;
       either_dropped++;
@@ -140,6 +174,16 @@ class erf_scoreboard;
     stat[class_word]++;
     causes |= cause;
     if (class_word != 3) stat[15]++;
+  endfunction
+
+  // The cycle an abort or the deadline stops a job, whichever comes first, or -1
+  function longint stopped_at(erf_job job);
+    longint stop = job.stop_cycle;
+    if (job.accept_cycle >= 0 && job.deadline() != 0) begin
+      longint deadline_cycle = job.accept_cycle + longint'(job.deadline());
+      if (stop < 0 || deadline_cycle < stop) stop = deadline_cycle;
+    end
+    return stop;
   endfunction
 
   function void count_record(erf_cpl_record rec, erf_job job);
