@@ -94,13 +94,27 @@ Test and model weaknesses
        of a job with such a fault is a lower bound. A job that shares retry state or a disturbed block with an earlier
        job that was lost, stopped or refused its page is checked off the model's path, for its outcome class, budget
        and page CRC only (5 or 6 of 48 jobs in the last runs of the two tests). ``ERR_CAUSE`` and every statistics
-       counter are compared at the end of each random case. Ranges stand in for exact counts where the engine may drop a
-       response as stale or count it: responses of jobs with a loose read count or past their deadline, of reads that
-       were out when a short, long or fail-status response of their job ended, and of member reads that the model
-       finds may be out when a rebuild ends. The decoder counters are ranges for stopped jobs, jobs off the path and
+       counter are compared at the end of each random case. Ranges stand in for exact counts only for responses of jobs
+       with a loose read count and of member reads that the model finds may be out when a rebuild ends. The decoder counters are ranges for stopped jobs, jobs off the path and
        rebuilds whose decodes race. The completion bound, grown by the cycles in which a ready held the engine back,
        and the outcome a stopped job may have in its phase, with the four-cycle margin of a commit point, are checked
        under random readiness in the random tests only.
+   * - Stale responses in the scoreboard
+     - The scoreboard counts a response as stale exactly when its step was ended by an earlier short, long or
+       fail-status response and its read's address beat came up to five cycles after that response's last beat, plus
+       the cycles in which a descriptor beat waited, or when it ends less than seven cycles before its job's stop or
+       later. It counts a response that ends seven or more cycles before the stop in its class, although the
+       specification lets the engine drop it while its read-done event still waits in a queue. A rerun's read queued
+       within a few cycles of the abnormal response while other descriptor beats wait would be counted as stale. No run
+       has met either case, and no run has met the stop rule at all, because the responses of stopped jobs all arrived
+       after their records. The testbench does not classify erased or all-zero pages, so where one ends a multi-read
+       step of a job whose read count is not loose, the step's later responses would be counted live. No test reaches
+       this.
+   * - Causes expected after a case
+     - The end-of-case check of every ``case`` test expects an ``ERR_CAUSE`` bit for each kind of abnormal response
+       that the sequencer model sent, stale ones included, where a correct engine raises no cause for a stale response.
+       A case whose only short, long or fail-status response is stale would fail there. No case does so today, and the
+       check was not changed to use the scoreboard's causes.
    * - Decode backlog cover point
      - The cover point of a decode result held back while the result queue is full (``erf_flow_select_checker``) is
        excluded from coverage. By reading the RTL it cannot be reached, because the single decoder finishes at most one
