@@ -103,13 +103,14 @@ Test and model weaknesses
      - The scoreboard counts a response as stale exactly when its step was ended by an earlier short, long or
        fail-status response and its read's address beat came up to five cycles after that response's last beat, plus
        the cycles in which a descriptor beat waited, or when it ends less than seven cycles before its job's stop or
-       later. It counts a response that ends seven or more cycles before the stop in its class, although the
-       specification lets the engine drop it while its read-done event still waits in a queue. A rerun's read queued
-       within a few cycles of the abnormal response while other descriptor beats wait would be counted as stale. No run
-       has met either case, and no run has met the stop rule at all, because the responses of stopped jobs all arrived
-       after their records. The testbench does not classify erased or all-zero pages, so where one ends a multi-read
-       step of a job whose read count is not loose, the step's later responses would be counted live. No test reaches
-       this.
+       later. An abort is known only once it happens, so that rule is applied to an aborted job's responses when its
+       record arrives. A response that ends seven or more cycles before the stop may have waited in the engine's
+       queue until the stop, which the specification allows without a bound. The scoreboard counts it either way if
+       it ends within 1,024 cycles of that point (``READ_DONE_WAIT``, a bound of the testbench, not of the
+       specification) and by its class before that. A rerun's read queued within a few cycles of the abnormal response
+       while other descriptor beats wait would be counted as stale. No run has met that case. The testbench does not
+       classify erased or all-zero pages, so where one ends a multi-read step of a job whose read count is not loose,
+       the step's later responses would be counted live. No test reaches this.
    * - Causes expected after a case
      - The end-of-case check of every ``case`` test expects an ``ERR_CAUSE`` bit for each kind of abnormal response
        that the sequencer model sent, stale ones included, where a correct engine raises no cause for a stale response.

@@ -1,5 +1,12 @@
 // Completion, read and DRAM checks against the reference model's expectations
 
+// A response counted by its class, kept until its job's record shows whether a stop came soon after it
+class erf_live_response;
+  erf_job job;
+  int     class_word;
+  longint end_cycle;
+endclass
+
 class erf_scoreboard;
   // cycles by which the commit point may follow a stop that came too late to prevent it
   localparam int STOP_MARGIN = 4;
@@ -8,6 +15,10 @@ class erf_scoreboard;
   localparam int STEP_END_MARGIN = 5;
   // cycles by which a response's last beat must come before its job's stop for the response to count
   localparam int STOP_LEAD = 7;
+  // Cycles a read-done event may still wait in the engine's queue after STOP_LEAD. The specification gives no bound,
+  // so this is the testbench's: 64 events queued ahead, each held up to 16 cycles by its context's lock and the
+  // round robin over the event sources.
+  localparam int READ_DONE_WAIT = 1024;
 
   virtual erf_tb_ctl_if ctl;
   erf_dram_model        dram;
@@ -36,6 +47,9 @@ class erf_scoreboard;
   // ERR_CAUSE bits provoked since the last rst, and bits that may have been
   bit            [ 5:0] causes;
   bit            [ 5:0] maybe_causes;
+  // responses counted by class, and how many of them set each cause
+  erf_live_response     live                             [$];
+  int                   live_causes                      [6];
 
   // Cycles in which a completion beat, a write address, write data or a descriptor beat waited for its ready, in
   // cycle order
@@ -94,6 +108,8 @@ class erf_scoreboard;
     either_dropped = 0;
     causes = 0;
     maybe_causes = 0;
+    live.delete();
+    foreach (live_causes[i]) live_causes[i] = 0;
     stalls_min = 0;
     stalls_max = 0;
     decodes_unknown = 0;
@@ -174,6 +190,49 @@ class erf_scoreboard;
     stat[class_word]++;
     causes |= cause;
     if (class_word != 3) stat[15]++;
+    if (read.job != null) begin
+      erf_live_response response = new();
+      response.job = read.job;
+      response.class_word = class_word;
+      response.end_cycle = ctl.cycle;
+      live.push_back(response);
+      if (class_word != 3) live_causes[class_word-3]++;
+    end
+  endfunction
+
+  // An abort is seen only after the responses that end just before it, so once the job's record shows a timeout or
+  // abort, a response counted by its class that ended less than STOP_LEAD cycles before the stop becomes stale. One
+  // that ended shortly before that may have waited in the engine's queue until the stop made it stale, so it counts
+  // either way.
+  function void settle_live(erf_job job, bit stopped);
+    longint stop = stopped_at(job);
+    for (int i = 0; i < live.size(); i++) begin
+      erf_live_response response = live[i];
+      int class_word = response.class_word;
+      bit stale;
+      if (response.job != job) continue;
+      live.delete(i);
+      i--;
+      if (!stopped || stop < 0 || response.end_cycle <= stop - STOP_LEAD - READ_DONE_WAIT) continue;
+      stale = response.end_cycle > stop - STOP_LEAD;
+      if (stale) begin
+        erf_log::note($sformatf("job 0x%04h: the response that ended at cycle %0d is stale after the stop at %0d",
+                                job.tag, response.end_cycle, stop));
+      end
+      stat[class_word]--;
+      if (stale) begin
+        stat[7]++;
+      end else begin
+        stat_slack[class_word]++;
+        either_dropped++;
+      end
+      if (class_word == 3) continue;
+      stat[15]--;
+      if (!stale) stat_slack[15]++;
+      live_causes[class_word-3]--;
+      if (!stale) maybe_causes[class_word-3] = 1'b1;
+      if (live_causes[class_word-3] == 0) causes[class_word-3] = 1'b0;
+    end
   endfunction
 
   // The cycle an abort or the deadline stops a job, whichever comes first, or -1
@@ -197,6 +256,7 @@ class erf_scoreboard;
     if (outcome == 3'd4 || outcome == 3'd7) stat[15]++;
     if (outcome == 3'd4) causes[4] = 1'b1;
     if (outcome == 3'd7) causes[5] = 1'b1;
+    if (job != null) settle_live(job, outcome == 3'd5 || outcome == 3'd6);
     if (job == null || job.exp_decodes < 0) begin
       decodes_unknown++;
       return;
