@@ -199,11 +199,8 @@ module erf_flow_seq_checker #(
   else $error("erf_flow_seq: committed job of context %0d ended as %0d", act_ctx, end_outcome);
 
   // responses taken or dropped
-  // A read-done event is either taken or dropped as stale, and one that is taken belongs to the context's current
-  // generation. Its short, long and fail classes raise their error causes in the same cycle.
-  assert property (@(posedge clk) disable iff (rst) !(rsp_taken_valid && rsp_stale_valid))
-  else $error("erf_flow_seq: read-done event both taken and dropped");
-
+  // A taken read-done event belongs to the context's current generation, and its short, long and fail classes raise
+  // their error causes in the same cycle. The selection's checker sees that a pop is taken or dropped, never both.
   assert property (@(posedge clk) disable iff (rst) rsp_taken_valid |-> ev_gen == ctx_gen[ev_ctx*G+:G])
   else $error("erf_flow_seq: read-done event of context %0d taken with an old generation", ev_ctx);
 

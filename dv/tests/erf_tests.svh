@@ -642,11 +642,15 @@ class erf_tests;
   localparam bit [15:0] STAT_BASE = 16'h0100;
   localparam int STAT_WORDS = 40;
   localparam int STAT_RESP_GOOD = 3;
+  localparam int STAT_RESP_SHORT = 4;
+  localparam int STAT_RESP_LONG = 5;
+  localparam int STAT_RESP_FAIL = 6;
   localparam int STAT_RESP_DROPPED = 7;
   localparam int STAT_ITERATIONS = 10;
   localparam int STAT_STALLS = 11;
   localparam int STAT_BUF_WAIT = 13;
   localparam int STAT_BUF_WAIT_SUM = 14;
+  localparam int STAT_ERRORS = 15;
 
   function string stat_name(int index);
     string names[16] = '{
@@ -676,6 +680,12 @@ class erf_tests;
     env.apb.read(STAT_BASE + 16'(4 * index), value);
   endtask
 
+  // every counter, once the last events have reached them
+  task read_stats(output bit [31:0] value[STAT_WORDS]);
+    env.cycles(64);
+    for (int i = 1; i < STAT_WORDS; i++) read_stat(i, value[i]);
+  endtask
+
   // Every counter against the testbench's own count, once the engine is idle. Buffer waits are not seen at the
   // ports, so only their relation is checked here.
   task compare_stats(string when);
@@ -684,8 +694,7 @@ class erf_tests;
     longint slack;
     longint responses;
     longint counted;
-    env.cycles(64);
-    for (int i = 1; i < STAT_WORDS; i++) read_stat(i, value[i]);
+    read_stats(value);
     erf_log::check(env.sb.decodes_unknown == 0, $sformatf(
                    "%s: %0d records without the model's decoder activity", when, env.sb.decodes_unknown));
     shown = "";

@@ -9,11 +9,6 @@
     endcase
   endtask
 
-  localparam int STAT_RESP_SHORT = 4;
-  localparam int STAT_RESP_LONG = 5;
-  localparam int STAT_RESP_FAIL = 6;
-  localparam int STAT_ERRORS = 15;
-
   function void inject(erf_job job, int job_read, erf_resp_e resp, int beats);
     erf_injection injection = new();
     injection.job_tag = job.tag;
@@ -63,11 +58,6 @@
         if (env.seq.dat_vif.tvalid === 1'b1 && env.seq.dat_vif.tready === 1'b1) beat_cycles.push_back(env.ctl.cycle);
       end
     join_none
-  endtask
-
-  task read_stats(output bit [31:0] value[STAT_WORDS]);
-    env.cycles(64);
-    for (int i = 1; i < STAT_WORDS; i++) read_stat(i, value[i]);
   endtask
 
   task check_stat(bit [31:0] value[STAT_WORDS], int index, longint expected, string what);
