@@ -3,7 +3,6 @@
 from dataclasses import dataclass
 
 import numpy as np
-from scipy.special import erfc
 
 from . import nand
 
@@ -12,6 +11,9 @@ LLR_LIMIT = 40.0
 
 def _below(x, mean, sigma):
     """P(V < x) for a Gaussian voltage."""
+    # SciPy is imported here, so that the commands that never call this run without it
+    from scipy.special import erfc
+
     return 0.5 * erfc((mean - x) / (sigma * np.sqrt(2.0)))
 
 
