@@ -8,13 +8,16 @@ import os
 import re
 import sys
 
+# 450 MHz, held apart from the SDC so that a slower clock there fails the check
+CLOCK_PERIOD_PS = 2222
 EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay", "set_disable_timing")
 METRICS = {"cells": "finish__design__instance__count__stdcell", "macros": "finish__design__instance__count__macros",
            "area": "finish__design__instance__area", "utilization": "finish__design__instance__utilization",
            "die_area": "finish__design__die__area", "slew_violations": "finish__timing__drv__max_slew",
            "cap_violations": "finish__timing__drv__max_cap"}
 COLUMNS = {"cells": "cells", "macros": "macros", "area": "area um2", "setup_WC": "WC setup", "hold_WC": "WC hold",
-           "setup_BC": "BC setup", "hold_BC": "BC hold", "drc": "DRC", "open_nets": "open", "layout_s": "layout s"}
+           "setup_BC": "BC setup", "hold_BC": "BC hold", "drc": "DRC", "open_nets": "open",
+           "slew_violations": "slew", "cap_violations": "cap", "layout_s": "layout s"}
 
 
 def read(path, pattern=r"(?s).*"):
@@ -49,6 +52,9 @@ def check_unit(args, summary, errors):
     if not set(METRICS.values()) <= set(metrics):
         raise ValueError(f"6_report.json lacks {', '.join(sorted(set(METRICS.values()) - set(metrics)))}")
     summary.update({name: metrics[key] for name, key in METRICS.items()})
+    for kind in ("slew", "cap"):
+        if summary[f"{kind}_violations"]:
+            errors.append(f"{summary[f'{kind}_violations']} maximum {kind} violations")
 
     # worst slack and failing endpoints per corner and check
     for corner, check in itertools.product(("WC", "BC"), ("setup", "hold")):
@@ -71,8 +77,12 @@ def check_unit(args, summary, errors):
     if summary["drc"] or read(os.path.join(reports, "5_route_drc.rpt")).strip():
         errors.append(f"{summary['drc']} router DRC violations")
 
-    # a minimum and a maximum delay on every port but the clock, and no timing exception
+    # one clock at 450 MHz, a minimum and a maximum delay on every port but the clock, and no timing exception
     commands = [command for command, _ in sdc_commands(os.path.join(results, "6_final.sdc"))]
+    clocks = [line for line in commands if line.split()[0] == "create_clock"]
+    periods = [float(period) for line in clocks for period in re.findall(r"-period (\S+)", line)]
+    if len(clocks) != 1 or periods != [CLOCK_PERIOD_PS] or "get_ports {clk}" not in clocks[0]:
+        errors.append(f"the routed design is not timed at one clock of {CLOCK_PERIOD_PS} ps on clk: {clocks}")
     pins = re.search(r"^PINS \d+ ;(.*?)^END PINS", read(os.path.join(results, "6_final.def")), re.M | re.S)
     ports = {name.replace("\\", ""): direction for name, direction, use in re.findall(
         r"^\s*- (\S+) \+ NET \S+.*?\+ DIRECTION (\w+)(?: \+ USE (\w+))?", pins[1] if pins else "", re.M)
@@ -93,7 +103,7 @@ def check_unit(args, summary, errors):
 
 def summary_table(root, units):
     """One row per unit from its report.json and equivalence status, and whether all of them passed."""
-    row = "%-14s %7s %6s %9s %8s %8s %8s %8s %4s %5s %8s  %s"
+    row = "%-18s %7s %6s %9s %8s %8s %8s %8s %4s %5s %5s %4s %8s  %s"
     print(row % ("unit", *COLUMNS.values(), "equivalence"))
     passed = True
     for unit in units:
