@@ -78,6 +78,13 @@ endif
 ifeq ($(DESIGN_NAME),erf_hd_frames)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
+# Without a limit the tree builder spent 246 ps of skew in the frame buffers, which the hold repairs then paid for in
+# buffers. The hold repair on global routes also left write data chains with slew over the limit, which
+# syn/slew_after_hold.tcl repairs.
+ifeq ($(DESIGN_NAME),erf_hd_frames)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/slew_after_hold.tcl
+endif
 
 # The hard decoder's core is laid out module by module, and its modules pass whole syndrome and edge-slot words between
 # them, so they have far more ports than their area gives edge for. These take a pin on every track, and the flip
@@ -92,10 +99,14 @@ ifeq ($(DESIGN_NAME),erf_hd_core_flip)
 export CORE_UTILIZATION = 20
 endif
 # The core modules pass words down chains of registers with no logic between them. The routed flip module missed
-# hold at the fast corner by 1.94 ps on such a chain without a margin. With it the flip module still misses by 0.35 ps,
-# because its repair stops at the default share of buffers.
+# hold at the fast corner by 1.94 ps on such a chain without a margin. With the margin alone it still missed by
+# 0.35 ps, because the repair after clock tree synthesis stopped at its default share of buffers with thousands of
+# chain bits inside the margin, so the flip module also takes the larger hold repair.
 ifneq ($(filter $(DESIGN_NAME),erf_hd_core_flip erf_hd_core_merge erf_hd_core_select),)
 export HOLD_SLACK_MARGIN = 10
+endif
+ifeq ($(DESIGN_NAME),erf_hd_core_flip)
+export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
 
 export TNS_END_PERCENT = 100
