@@ -64,7 +64,8 @@ hole between windows are refused by the register block itself and never reach a 
 A code-table write that the decoder accepts clears ``TABLE_VALID`` bit 0. One that the decoder refuses changes nothing,
 in line with the rule that a refused code-table write changes nothing.
 
-``ERR_CAUSE`` bits are set by one-cycle pulses on ``err_set`` and cleared by writing ones. A pulse in the same cycle as
+``ERR_CAUSE`` bits are set by one-cycle pulses on ``err_set``, the OR of the intake's, the flow sequencer's and the
+AXI writer's causes, and cleared by writing ones. A pulse in the same cycle as
 the clearing write wins, so no cause is lost. ``irq`` is a register that follows ``|(ERR_CAUSE & ERR_MASK)`` one cycle
 later. ``STATUS`` and ``CYCLE`` are read straight from the status inputs and ``cycle_count``. ``CONFIG`` is a constant
 built from the parameters.
@@ -255,7 +256,7 @@ is refused.
 
 Responses come back in order, since every burst has ID 0. A response pops the oldest outstanding write and sends the
 ``wr_done`` event. OKAY and EXOKAY are good. SLVERR and DECERR give ``wr_done_ok`` 0 and pulse the DRAM bit of
-``err_set``.
+``err_set_axi``.
 
 Write-burst guard
 ~~~~~~~~~~~~~~~~~

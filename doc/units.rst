@@ -47,9 +47,11 @@ Windows: ``erf_flow_seq`` owns programs, offset sets and retry state; ``erf_llr_
 
 Settings from ``erf_regs`` are plain wires: ``ctrl_enable``, ``table_valid[8]``, ``cap[16*6]``, ``erased_limit[16]``,
 ``zero_limit[16]``, ``synd_limit[16]``, ``dec_mode[4]``, ``flat_limit[16]``, ``quarantine_time[24]``, and the pulses
-``quar_clear`` and ``abort_valid`` with ``abort_tag[16]``. Units set error causes with one-cycle pulses on ``err_set[6]`` (bit
-order of ``ERR_CAUSE``), ORed in ``erf_top``. The intake drives only ``STALE_TAG``, as ``err_stale_tag``, and the flow
-sequencer raises ``SHORT``, ``LONG`` and ``FAIL_STATUS`` when it takes a read-done event.
+``quar_clear`` and ``abort_valid`` with ``abort_tag[16]``. Units set error causes with one-cycle pulses in the bit
+order of ``ERR_CAUSE``. The intake drives only ``STALE_TAG``, as ``err_stale_tag``, the flow sequencer raises
+``SHORT``, ``LONG`` and ``FAIL_STATUS`` on ``err_set_flow[6]`` when it takes a read-done event, and the AXI writer
+raises ``DRAM`` on ``err_set_axi[6]``. ``erf_regs`` and ``erf_stats`` each take the three and OR them into their own
+``err_set``, so ``erf_top`` holds only wiring and all of its logic lies in units that are laid out.
 
 ``dec_mode`` (width ``ERF_DEC_MODE_W``) carries the three arithmetic fields of ``DEC_OFFSET`` to the decoder as
 ``{fine, scale, b[1:0]}``, with the field positions in ``erf_defs.vh``. The decoder control takes it into its command
@@ -330,7 +332,8 @@ Statistics
 
 ``erf_stats`` owns the window at 0x100 and counts events that already cross the top level: completion records on
 ``m_cpl``, descriptors on ``m_rd``, read-done events taken or dropped by the flow sequencer, decoder commands and
-results, the decoder's free-running ``stat_stalls`` and ``stat_iters``, and ``err_set``. Five signals exist only for it.
+results, the decoder's free-running ``stat_stalls`` and ``stat_iters``, and the error-cause pulses. Five signals exist
+only for it.
 
 .. code-block:: text
 

@@ -84,7 +84,9 @@ module erf_regs #(
     output wire [               15:0] abort_tag,
 
     // errors and status
-    input  wire [ 5:0] err_set,
+    input  wire        err_stale_tag,
+    input  wire [ 5:0] err_set_flow,
+    input  wire [ 5:0] err_set_axi,
     input  wire [ 7:0] busy_contexts,
     input  wire        flow_idle,
     input  wire        dec_busy,
@@ -466,6 +468,7 @@ module erf_regs #(
   endgenerate
 
   // error causes, set wins over clear
+  wire [ERR_W-1:0] err_set = {{(ERR_W - 1) {1'b0}}, err_stale_tag} | err_set_flow | err_set_axi;
   wire [ERR_W-1:0] err_clear = (reg_write && (reg_index == REG_ERR_CAUSE)) ? s_apb_pwdata[ERR_W-1:0] : {ERR_W{1'b0}};
 
   always @(posedge clk) begin

@@ -34,7 +34,9 @@ module erf_stats (
     dec_stall_count,
     dec_iter_count,
     buf_wait,
-    err_set
+    err_stale_tag,
+    err_set_flow,
+    err_set_axi
 );
 
   `include "erf_defs.vh"
@@ -128,7 +130,9 @@ module erf_stats (
   input wire [COUNT_W-1:0] dec_iter_count;
 
   input wire [CONTEXTS-1:0] buf_wait;
-  input wire [ERR_W-1:0] err_set;
+  input wire err_stale_tag;
+  input wire [ERR_W-1:0] err_set_flow;
+  input wire [ERR_W-1:0] err_set_axi;
 
   integer i;
 
@@ -316,6 +320,7 @@ module erf_stats (
   end
 
   // error-cause pulses
+  wire [ERR_W-1:0] err_set = {{(ERR_W - 1) {1'b0}}, err_stale_tag} | err_set_flow | err_set_axi;
   reg [ERR_SUM_W-1:0] err_total;
   reg [ERR_SUM_W-1:0] err_sum_reg;
 

@@ -128,7 +128,6 @@ module erf_top #(
   wire        err_stale_tag;
   wire [5:0]  err_set_flow;
   wire [5:0]  err_set_axi;
-  wire [5:0]  err_set = {5'd0, err_stale_tag} | err_set_flow | err_set_axi;
 
   // status
   wire [7:0]  busy_contexts;
@@ -459,7 +458,9 @@ module erf_top #(
       .quar_clear       (quar_clear),
       .abort_valid      (abort_valid),
       .abort_tag        (abort_tag),
-      .err_set          (err_set),
+      .err_stale_tag    (err_stale_tag),
+      .err_set_flow     (err_set_flow),
+      .err_set_axi      (err_set_axi),
       .busy_contexts    (busy_contexts),
       .flow_idle        (flow_idle),
       .dec_busy         (dec_busy),
@@ -1168,7 +1169,9 @@ module erf_top #(
       .dec_stall_count (dec_stall_count),
       .dec_iter_count  (dec_iter_count),
       .buf_wait        (buf_wait),
-      .err_set         (err_set)
+      .err_stale_tag   (err_stale_tag),
+      .err_set_flow    (err_set_flow),
+      .err_set_axi     (err_set_axi)
   );
 
 endmodule
