@@ -108,13 +108,15 @@ formal: $(FORMAL_TARGETS)
 
 # Layout sign-off, outside CI. Every unit in PNR_UNITS is synthesized, laid out, checked and proved on its own, then
 # the synthesized top runs at gate level, and the hard decoder's units follow. A failing unit does not stop the others.
+# The units must be the unit modules of the synthesized top, so none is left out.
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	  if $(MAKE) --no-print-directory pnr-synth-top && $(MAKE) --no-print-directory pnr-gate-netlist; then \
 	    $(MAKE) --no-print-directory pnr-gate-reset || status=1; \
 	    $(MAKE) --no-print-directory pnr-gate-test || status=1; \
 	  else status=1; fi; \
-	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) || status=1; \
+	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_UNITS) \
+	    --top-summary $(GATE_DIR)/synth/summary.json || status=1; \
 	  $(MAKE) --no-print-directory pnr-hd || status=1; \
 	  if [ $$status -eq 0 ]; then \
 	    echo "pnr: every unit of both blocks signed off, and both netlists passed at gate level"; \
@@ -125,7 +127,8 @@ pnr:
 pnr-hd:
 	@status=0; for unit in $(PNR_HD_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	  $(MAKE) --no-print-directory pnr-hd-gate || status=1; \
-	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_HD_UNITS) || status=1; \
+	  $(PYTHON) syn/pnr_report.py --summary $(PNR_DIR) --units $(PNR_HD_UNITS) \
+	    --top-summary $(HD_GATE_DIR)/synth/summary.json --wiring $(PNR_HD_WIRING) || status=1; \
 	  if [ $$status -eq 0 ]; then \
 	    echo "pnr-hd: every unit of $(HD_TOP) signed off, and its netlist passed at gate level"; \
 	  else echo "pnr-hd: FAILED"; fi; exit $$status

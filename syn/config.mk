@@ -151,6 +151,8 @@ PNR_PARAMS_erf_stats = CONTEXTS=$(PNR_CONTEXTS)
 PNR_HD_CIRC = 64
 PNR_HD_UNITS = erf_hd_regs erf_hd_core_ctrl erf_hd_core_synd erf_hd_core_count erf_hd_out erf_hd_coltab erf_hd_in \
   erf_hd_core_flip erf_hd_core_merge erf_hd_core_select erf_hd_frames
+# erf_hd_core holds only the wiring between its six modules, which are laid out in its place.
+PNR_HD_WIRING = erf_hd_core
 $(foreach u,$(filter-out erf_hd_core_count,$(PNR_HD_UNITS)),$(eval PNR_PARAMS_$(u) = CIRC=$(PNR_HD_CIRC)))
 # the core's syndrome count, over 16 layers of CIRC rows
 PNR_PARAMS_erf_hd_core_count = BITS=1024 RADIX=16

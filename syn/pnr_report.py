@@ -101,8 +101,28 @@ def check_unit(args, summary, errors):
                if line.split()[0] in EXCEPTIONS]
 
 
+def covered(summary, units, wiring):
+    """Whether the units laid out are exactly the unit modules of the synthesized top, with its wiring modules
+    taken as their own units' parents."""
+    try:
+        modules = {module for name, module, *_ in json.loads(read(summary))["units"]
+                   if name not in ("(top)", "total")}
+    except (OSError, ValueError, KeyError) as failure:
+        print(f"pnr: the units of the block are not known: {failure}")
+        return False
+    missing, extra = sorted(modules - set(units) - set(wiring)), sorted(set(wiring) - modules)
+    if not modules or missing or extra:
+        print(f"pnr: {summary} has unit modules that are not laid out ({', '.join(missing) or 'none'}) or lacks "
+              f"the wiring modules {', '.join(extra) or '(none)'}")
+        return False
+    return True
+
+
 def summary_table(root, units):
     """One row per unit from its report.json and equivalence status, and whether all of them passed."""
+    if not units:
+        print("pnr: no unit given")
+        return False
     row = "%-18s %7s %6s %9s %8s %8s %8s %8s %4s %5s %5s %4s %8s  %s"
     print(row % ("unit", *COLUMNS.values(), "equivalence"))
     passed = True
@@ -129,9 +149,15 @@ def main():
     parser.add_argument("--status-file")
     parser.add_argument("--summary", help="folder of all units' runs, to print their table")
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--top-summary", help="synthesis summary of the whole block, whose units must be laid out")
+    parser.add_argument("--wiring", nargs="*", default=[], help="modules of the block that hold only wiring and "
+                        "whose own modules are among the units")
     args = parser.parse_args()
     if args.summary:
-        return 0 if summary_table(args.summary, args.units) else 1
+        passed = summary_table(args.summary, args.units)
+        if args.top_summary:
+            passed = covered(args.top_summary, args.units, args.wiring) and passed
+        return 0 if passed else 1
     if not (args.design and args.work and args.status_file):
         parser.error("--design, --work and --status-file are needed for one unit")
 
