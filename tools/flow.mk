@@ -433,7 +433,9 @@ pnr-eq-$(1): pnr-eq-inputs-$(1)
 	  if [ $$$$status -eq 0 ]; then echo "pnr: $(1) routed netlist equal to its RTL"; \
 	  else echo "pnr: $(1) equivalence FAILED (exit $$$$status)"; exit 1; fi
 
+# The last run's report and proof go first, so a failed synthesis leaves no row of an earlier run in the table.
 pnr-$(1):
+	@rm -rf $(call unit_dir,$(1))/report.json $(call unit_dir,$(1))/eq $(call unit_dir,$(1))/layout.status
 	@$(MAKE) --no-print-directory pnr-synth-$(1)
 	@$(MAKE) --no-print-directory pnr-layout-$(1)
 	@status=0; $(MAKE) --no-print-directory pnr-report-$(1) || status=1; \
@@ -484,7 +486,7 @@ pnr-gate-test: top-cases
 # Gate level of the hard decoder: the synthesized netlist of erf_hd_top at the layout's CIRC, run in the same way. The
 # block test is one model case through the block testbench, and the port checker binds to the wrapper.
 HD_GATE_DIR := $(PNR_DIR)/$(HD_TOP)
-HD_GATE_PARAMS = CIRC=$(PNR_CIRC)
+HD_GATE_PARAMS = CIRC=$(PNR_HD_CIRC)
 HD_GATE_CASE := outcomes
 HD_GATE_SIM = $(POPPY) sim -nospecify +incdir+rtl/common +incdir+rtl/hd $(HD_GATE_DIR)/gate/wrapper.v \
   $(HD_GATE_DIR)/gate/netlist.v $(GATE_CELLS) -f $(HD_ASAP7_LIST)
