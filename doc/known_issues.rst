@@ -35,23 +35,22 @@ Targets and sign-off
        timing document, section Paths that still miss, gives the paths and the next steps. Figures move by up to about
        150 ps between runs of nearly identical RTL.
    * - Fast-corner hold margin
-     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid`` (``make pnr``), 8.66 ps in ``erf_flow_seq``
-       (``make pnr-erf_flow_seq``)
+     - 2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``, 6.16 ps in ``erf_stats`` (``make pnr``)
      - Met, but thin.
-   * - Sign-off after the release
-     - six changed units laid out again and signed off
-     - The six units whose RTL changed after the release (the flow sequencer, the output buffer, the intake, the
-       statistics, the soft assembler and the register unit) were laid out again on their current RTL
-       (``make pnr-UNIT``) and signed off at both corners, each routed netlist proved equal to its RTL. The top's
-       netlist of the current RTL passed both gate-level tests (``make pnr-synth-top pnr-gate-netlist pnr-gate-reset
-       pnr-gate-test``). The other seven units were not laid out again, so ``make pnr`` as a whole has not run on the
-       current RTL. Their layout figures are those of the release run. ``make targets`` gave the release figures again
-       on the RTL before the sequencer's last change to the decision stage, and was not run after it or after the
-       later changes to the counting of stale responses, the soft assembler's quiet buffers and ``QUARANTINE``.
+   * - Sign-off of the current RTL
+     - ``make synth`` and then ``make pnr`` passed on a clean checkout
+     - Every unit of both blocks was laid out, signed off at both corners with no slew or capacitance violation, and
+       proved equal to its RTL, and both netlists passed their gate-level tests, in one run (Layout, section Results).
+       ``make targets`` gave the release figures again on the RTL before the sequencer's last change to the decision
+       stage, and was not run after it or after the later changes to the counting of stale responses, the soft
+       assembler's quiet buffers, ``QUARANTINE`` and the place of the error-cause OR.
    * - Top-level layout and IR drop
      - not measured
-     - No static IR-drop analysis was run on any unit. The top's own glue and the wires between units are not laid out,
-       and unit ports are timed against a budget of 30 % of the clock (``make pnr``).
+     - No static IR-drop analysis was run on any unit. ``erf_top`` and ``erf_hd_top`` hold only wiring, so all their
+       logic is laid out in the units, but the wires between units are not. Unit ports are timed against a budget of
+       30 % of the clock on the far side (``make pnr``), and the two budgets of a path between units add up to more
+       than a clock, so such a path is timed whole only by synthesis (``make synth``, ``pnr-synth-top``), whose layout
+       estimate meets the clock.
 
 Failing checks
 --------------
@@ -216,8 +215,8 @@ of its sign-off, what was run, the misses with their best figures, and the weakn
        its reach task takes under three minutes, the longest of the four.
    * - Synthesis and layout
      - At CIRC 256 the block is synthesized by ``make synth-hd``, which ``make synth`` runs too. The last run gave
-       462,492 cells, 93,608 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 105 ps in the
-       layout estimate and by 282 ps with ideal clocks, with no path changed (Timing, section Hard decoder). At CIRC
+       462,503 cells, 93,593 um\ :sup:`2` and 128 register-file macros, and met the 450 MHz clock by 218 ps in the
+       layout estimate and by 270 ps with ideal clocks, with no path changed (Timing, section Hard decoder). At CIRC
        64, the layout size, a frame buffer bank holds 2,304 bits, below the RAM wrapper's 4,096-bit limit, and in
        flops the frame buffers came to 307,770 cells. The macro build now gives such a bank 32 words, so that it maps
        to register-file tiles (Hard decoder units, section Frame buffers).
@@ -227,28 +226,21 @@ of its sign-off, what was run, the misses with their best figures, and the weakn
        block test runs the flop build.
    * - Layout
      - ``make pnr-hd``, which ``make pnr`` runs, lays the block out at CIRC 64 in eleven units, the core module by
-       module (Timing, section Hard decoder). Ten units sign off, and all eleven route with no DRC violation and no
-       open net and are proved equal to their RTL, in one run of ``make pnr-hd`` and a run of the register unit after
-       its ``ID`` changed.
-       ``erf_hd_core_flip`` misses hold at the fast corner after two attempts, by 0.35 ps at two endpoints (best
-       figure), in the register chain that carries the new decisions to the commit. Its repair after clock tree
-       synthesis stops at its share of buffers with thousands of chain bits still inside the 10 ps margin. The
-       larger repair that the frame buffers and the completion unit take (``syn/hold_buffers.tcl``) would be the next
-       step, and was not tried.
+       module (Timing, section Hard decoder). All eleven sign off at both corners. The flip module needed the larger
+       hold repair after clock tree synthesis (``syn/hold_buffers.tcl``), and the frame buffers a bound on clock skew
+       and a slew repair after the hold repair on global routes. The core control's fast-corner hold slack of
+       0.61 ps is the thinnest of the units.
    * - Layout of the frame buffers
-     - The frame buffers sign off only with 44,273 hold buffers among their 174,599 cells, because the ports carry
-       the block's minimum input delay of 67 ps while the unit's own clock tree is about 640 ps deep. Three of the
-       buffers drive a slew of up to 483 ps against the limit of 320 ps, which the sign-off check does not count.
-       Inside the block the same ports are driven from registers on one clock tree, so neither figure says much about
-       the block laid out whole, which was not tried. The core control's fast-corner hold slack of 0.61 ps is the
-       thinnest of the units that pass.
+     - The frame buffers hold 163,060 cells after layout where their synthesis gave 52,267, and 68,834 of them are
+       hold buffers, because the ports carry the block's minimum input delay of 67 ps while the unit's own clock tree
+       is about 450 ps deep. Inside the block the same ports are driven from registers on one clock tree,
+       so this figure says little about the block laid out whole, which was not tried.
    * - Gate level
-     - ``make pnr-hd-gate`` synthesizes the block at CIRC 64 with the macros (391,311 cells, 192 tiles) and runs the
+     - ``make pnr-hd-gate`` synthesizes the block at CIRC 64 with the macros (391,183 cells, 192 tiles) and runs the
        netlist from an unknown state through reset and through the block test ``hd_outcomes`` on seed 1. Both passed
        (Layout, section Gate level). Only that one case runs at gate level, and the netlist is not laid out or proved
-       equal to the RTL. That synthesis misses the clock by 6 ps with ideal clocks (31 ps in all) at a statistics
-       counter of the register unit, ``u_regs/count_reg[229]``, while its layout estimate meets it by 140 ps. The same
-       endpoint meets it by 282 ps at CIRC 256, and no RTL was changed for it.
+       equal to the RTL. That synthesis met the clock by 146 ps with ideal clocks and by 179 ps in its layout
+       estimate.
    * - Mutant rows
      - The hard decoder's rows M037 to M052 run in ``make mutants``. M043, a reset value in the frame buffers' read
        path, is waived without a proof, because a proof from reset needs the core's datapath and a RAM model that

@@ -15,9 +15,17 @@ decoder.
 Every unit is laid out from the same ``syn/config.mk`` and ``syn/erf.sdc``. The SDC applies to whatever ports the
 design has, so each unit's own ports get the minimum and maximum input and output delays that the ports of the top
 get. A unit port that meets another unit inside ``erf_top`` is therefore timed as if 30 percent of the clock were
-spent on the other side, which is the budget the units are written to.
+spent on the other side, which is the budget the units are written to. The two sides of a path between units are
+each held to their own budget, not to one clock together, so such a path is timed whole only in synthesis of the
+whole design (``make synth`` at full size and ``pnr-synth-top`` at ``CIRC`` 64), where the layout estimate meets the
+clock. No layout joins the units.
 
-``make pnr`` runs outside CI. It needs ``FLOW_HOME`` to lead to OpenROAD-flow-scripts and uses four threads. One unit
+``erf_top`` holds only the wiring between its units, so every line of its logic is laid out in one of them. ``make
+pnr`` checks that the units it lays out are exactly the unit modules of the synthesized top, and fails if one is
+missing. The hard decoder's core, ``erf_hd_core``, is wiring too, and its six modules are laid out in its place.
+
+``make pnr`` runs outside CI. It needs ``FLOW_HOME`` to lead to OpenROAD-flow-scripts and uses four threads. Its
+top-level gate test takes its case from the reference model, which needs only Python 3 and NumPy for it. One unit
 alone runs with ``make pnr-erf_regs`` (or any other unit module), and its steps one by one with ``pnr-synth-UNIT``,
 ``pnr-layout-UNIT``, ``pnr-report-UNIT`` and ``pnr-eq-UNIT``.
 
@@ -166,8 +174,9 @@ Completion unit hold
 The completion unit writes each 256-bit record from its ports straight into its RAM, whose data inputs need 50 ps of
 hold, so most record bits need two hold buffers. The repair after clock tree synthesis stops at a share of the
 unit's cells, which in a unit of about 4,000 cells left 42 endpoints 45 ps short of hold. ``POST_CTS_TCL`` runs
-``syn/hold_buffers.tcl`` for this unit alone, which repeats the hold repair with room for buffers up to 40 % of the
-cells and places them.
+``syn/hold_buffers.tcl`` for this unit, which repeats the hold repair with room for buffers up to 40 % of the cells
+and places them. Of the hard decoder's units the frame buffers and the flip module take it too (Timing, section Hard
+decoder).
 
 Resets
 ~~~~~~
@@ -198,6 +207,10 @@ fails the unit.
      - ``erf_nets.rpt``
    * - no DRC violation after detailed routing
      - the last violation count of ``5_2_route.log``, and an empty ``5_route_drc.rpt``
+   * - no maximum slew or maximum capacitance violation
+     - ``finish__timing__drv__max_slew`` and ``finish__timing__drv__max_cap`` in ``6_report.json``
+   * - one clock, on ``clk``, with a period of 2,222 ps (450 MHz), a figure held in the check apart from the SDC
+     - ``6_final.sdc``
    * - every input but ``clk`` has ``set_input_delay -min`` and ``-max``, and every output ``set_output_delay -min``
        and ``-max``
      - ``6_final.sdc`` against the pins of ``6_final.def``
@@ -248,17 +261,13 @@ wrapper as they do to the RTL.
 Results
 -------
 
-Seven rows come from one run of ``make pnr`` on the release RTL, whose units have not changed since. The output
-buffer's row comes from a later run of ``make pnr-erf_obuf`` on its current RTL. The register unit, the intake, the
-statistics, the soft assembler and the flow sequencer changed after that, and their rows come from runs of ``make
-pnr-erf_regs``, ``make pnr-erf_intake``, ``make pnr-erf_stats``, ``make pnr-erf_soft_asm`` and ``make pnr-erf_flow_seq``
-on the current RTL. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without
-fill. Slacks are in ps, after extraction of the routed design. Layout and proof times are wall-clock seconds on a shared
-machine, on four threads for the release run, on three for the output buffer, and on two to four for the five latest
-runs, which shared the machine with other jobs, so their times are not comparable with the others. Every unit routes with
-no DRC violation and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no
-timing exception left, and its routed netlist is proved equal to its RTL. Together the units hold 506,555 cells, 123 RAM
-macros and 102,678 um\ :sup:`2` of cell and macro area.
+Every row comes from one run of ``make synth`` and then ``make pnr`` on a clean checkout of the current RTL, on a
+machine with eight cores and no other job, which laid out and proved both blocks and ran both gate-level netlists in
+58 minutes. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
+Slacks are in ps, after extraction of the routed design. Layout and proof times are wall-clock seconds on four
+threads. Every unit routes with no DRC violation and no open net, meets setup and hold at both corners, has no slew or
+capacitance violation and no timing exception left, and its routed netlist is proved equal to its RTL. Together the
+units hold 506,599 cells, 123 RAM macros and 102,685 um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -276,17 +285,17 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - layout (s)
      - equivalence (s)
    * - ``erf_regs``
-     - 2,268
+     - 2,280
      - 0
-     - 253
-     - 688
-     - 21.5
-     - 757
-     - 21.54
+     - 255
+     - 665
+     - 21.8
+     - 749
+     - 18.71
      - 0
      - 0
-     - 66
-     - equal (3)
+     - 51
+     - equal (1)
    * - ``erf_intake``
      - 3,966
      - 0
@@ -297,8 +306,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 15.61
      - 0
      - 0
-     - 81
-     - equal (4)
+     - 50
+     - equal (2)
    * - ``erf_cpl``
      - 4,339
      - 6
@@ -309,7 +318,7 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 21.26
      - 0
      - 0
-     - 38
+     - 47
      - equal (1)
    * - ``erf_axi_wr``
      - 4,066
@@ -321,8 +330,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 11.32
      - 0
      - 0
-     - 40
-     - equal (2)
+     - 51
+     - equal (1)
    * - ``erf_obuf``
      - 4,350
      - 4
@@ -333,20 +342,20 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 15.99
      - 0
      - 0
-     - 135
-     - equal (6)
+     - 57
+     - equal (2)
    * - ``erf_stats``
-     - 8,676
+     - 8,708
      - 0
-     - 1,105
-     - 398
-     - 32.2
-     - 735
-     - 10.35
+     - 1,110
+     - 412
+     - 30.9
+     - 655
+     - 6.16
      - 0
      - 0
-     - 60
-     - equal (4)
+     - 55
+     - equal (3)
    * - ``erf_thr_cal``
      - 26,735
      - 6
@@ -357,8 +366,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 2.79
      - 0
      - 0
-     - 71
-     - equal (4)
+     - 76
+     - equal (5)
    * - ``erf_soft_asm``
      - 30,446
      - 12
@@ -369,8 +378,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 22.89
      - 0
      - 0
-     - 267
-     - equal (14)
+     - 123
+     - equal (6)
    * - ``erf_llr_map``
      - 40,944
      - 2
@@ -381,7 +390,7 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 8.80
      - 0
      - 0
-     - 75
+     - 84
      - equal (14)
    * - ``erf_read_issue``
      - 39,412
@@ -393,8 +402,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 11.85
      - 0
      - 0
-     - 79
-     - equal (8)
+     - 90
+     - equal (12)
    * - ``erf_raid``
      - 62,039
      - 4
@@ -405,8 +414,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 4.60
      - 0
      - 0
-     - 85
-     - equal (13)
+     - 114
+     - equal (14)
    * - ``erf_ldpc_dec``
      - 120,991
      - 67
@@ -417,8 +426,8 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 7.36
      - 0
      - 0
-     - 167
-     - equal (22)
+     - 189
+     - equal (21)
    * - ``erf_flow_seq``
      - 158,323
      - 22
@@ -429,17 +438,15 @@ macros and 102,678 um\ :sup:`2` of cell and macro area.
      - 8.66
      - 0
      - 0
-     - 423
-     - equal (59)
+     - 211
+     - equal (36)
 
 The tightest figures are the hold slacks at the fast corner (2.79 ps in ``erf_thr_cal``, 4.6 ps in ``erf_raid``,
-7.36 ps in ``erf_ldpc_dec`` and 8.66 ps in ``erf_flow_seq``) and the setup slack of the flow sequencer at the slow
-corner (116 ps), with the settings of the release run unchanged. The flow sequencer's worst setup endpoint at the slow
-corner is the ``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit. The same
-unit gave 156,752 cells, 58 ps and 7.47 ps on the RTL before the event selection reported the read-done events it takes
-and drops, and 158,443 cells, 146 ps and 6.77 ps before the engine's event kind moved to stage 2. The soft assembler
-came out 4,520 cells larger than in the release run, with its margins kept, and where the cells went was not looked
-into.
+6.16 ps in ``erf_stats``, 7.36 ps in ``erf_ldpc_dec`` and 8.66 ps in ``erf_flow_seq``) and the setup slack of the flow
+sequencer at the slow corner (116 ps). The flow sequencer's worst setup endpoint at the slow corner is the
+``commit_ok`` output, reached from the ``abort_tag`` input, a path between ports of the unit. The register and
+statistics units took the OR of the error causes from ``erf_top`` in this run, and their figures moved by a few
+cells and picoseconds. The other eleven units gave the same figures as their last runs before it.
 
 The decoder and the flow sequencer closed only with the settings of their own described under Macro pin edges. In
 attempt 3 of both units nearly all of the violations lay on M4 within 0.5 um of a macro pin edge. In the decoder they
@@ -519,11 +526,11 @@ straps, so a cell placed on them would have had no supply. With the rows out of 
 either unit.
 
 At gate level the netlist of ``erf_top`` of the current RTL (368,022 cells at CIRC 64, from ``pnr-synth-top``)
-passed both tests in one run of ``make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test``. The reset test
+passed both tests in the same run of ``make pnr``. The reset test
 checked 2,010 samples of the control outputs with no unknown value and read both registers as expected. The top-level
 test ran four jobs to completion with 2,255 checks and no error.
 
-The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,311 cells, 192 ``fakeregfile_32x46`` tiles, from
-``pnr-hd-synth-top``) passed both of its tests in one run of ``make pnr-hd-gate``. The reset test checked 201 samples
-of the control outputs and read the four registers as expected. The block test matched 416 output beats in 13
-packets with 3,610 checks and no error.
+The netlist of ``erf_hd_top`` at ``CIRC`` 64 (391,183 cells, 192 ``fakeregfile_32x46`` tiles, from ``pnr-hd-synth-top``)
+passed both of its tests in the same run, within ``make pnr-hd``. The reset test checked 201 samples of the control
+outputs and read the four registers as expected. The block test matched 416 output beats in 13 packets with 3,610 checks
+and no error.

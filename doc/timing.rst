@@ -450,12 +450,11 @@ at 109 ps, reached from the job FIFO's read pointer.
 
 The high-fanout nets count unbuffered in this timing. At ``CIRC`` 64 the synthesis of the sequencer alone
 (``make pnr-erf_flow_seq``, inputs at 30 percent of the clock) had 1.8 ps to spare at its worst endpoint, a bit of
-the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. On the RTL of the results above
-the same synthesis has 9.1 ps to spare, at the count of the allocator's request order, reached from the
-``dec_buf_active`` input, and the routed sequencer meets setup at the slow corner by 58 ps, at the ``commit_ok`` output
-(the layout document, section Results). The synthesis of the whole
-``erf_top`` at ``CIRC`` 64 (``make pnr-synth-top``) met the layout estimate by 1 ps and had a worst slack of -128 ps
-at the registered generation check of a queue head, the endpoint of the first row.
+the stage-4 record, and the routed sequencer met setup at the slow corner by 146 ps. In the run of ``make pnr`` on
+the current RTL the same synthesis has 89 ps to spare, at the head of the allocator's grant queue, and the routed
+sequencer meets setup at the slow corner by 116 ps, at the ``commit_ok`` output (the layout document, section
+Results). The synthesis of the whole ``erf_top`` at ``CIRC`` 64 in that run (``pnr-synth-top``) met the layout
+estimate by 2 ps and had a worst slack of -6.5 ps at a queue's behind pointer in the event selection.
 
 The event selection path used to run from a queue head through the generation and lock checks and the source arbiter
 into the pop of another queue. The queues write every accepted event to their ring at once and keep only the checked
@@ -488,9 +487,8 @@ each frame buffer bank holds 36 words of 256 bits, which is over the 4,096-bit l
 fakeregfile tiles. Every other array stays in flops. The deeper banks of the CIRC 64 macro build (see *Hard decoder
 units*, section Frame buffers) do not apply at this size.
 
-One run of ``make synth-hd`` on the RTL with the core's pipelined weight count in the frame buffers gave the figures
-below. Each row is one unit instance of ``erf_hd_top``, and the slack is that of its worst endpoint with ideal clocks
-and wires by fan-out.
+The run of ``make synth-hd`` within ``make synth`` on the current RTL gave the figures below. Each row is one unit
+instance of ``erf_hd_top``, and the slack is that of its worst endpoint with ideal clocks and wires by fan-out.
 
 .. list-table::
    :header-rows: 1
@@ -504,45 +502,45 @@ and wires by fan-out.
      - worst endpoint
    * - ``u_coltab``
      - ``erf_hd_coltab``
-     - 33,040
-     - 4,739
+     - 32,977
+     - 4,734
      - 0
-     - 679
-     - ``u_coltab/rd_entry_reg[6]``
+     - 725
+     - ``u_coltab/rd_entry_reg[7]``
    * - ``u_core``
      - ``erf_hd_core``
-     - 285,087
-     - 38,941
+     - 285,162
+     - 38,931
      - 0
-     - 743
-     - ``u_core/u_select.partial_reg[2654]``
+     - 635
+     - ``u_core/u_select.partial_reg[303]``
    * - ``u_frames``
      - ``erf_hd_frames``
-     - 70,239
-     - 39,936
+     - 70,236
+     - 39,941
      - 128
-     - 664
-     - write address of a frame buffer tile, from ``u_in/valid_b_reg``
+     - 544
+     - write address of a frame buffer tile
    * - ``u_in``
      - ``erf_hd_in``
-     - 52,930
-     - 6,891
+     - 52,916
+     - 6,885
      - 0
-     - 630
-     - ``u_in/syndrome_reg[534]``
+     - 599
+     - ``u_in/ahead_reg[2]``
    * - ``u_out``
      - ``erf_hd_out``
-     - 18,302
+     - 18,320
      - 2,688
      - 0
-     - 440
-     - ``u_out/u_flips.up_total_reg[15]``
+     - 562
+     - ``u_out/record_reg[32]``
    * - ``u_regs``
      - ``erf_hd_regs``
-     - 2,755
-     - 364
+     - 2,753
+     - 365
      - 0
-     - 282
+     - 270
      - ``u_regs/count_reg[229]``
    * - (top)
      - ``erf_hd_top``
@@ -553,16 +551,16 @@ and wires by fan-out.
      -
    * - total
      -
-     - 462,492
-     - 93,608
+     - 462,503
+     - 93,593
      - 128
-     - 282
+     - 270
      - ``u_regs/count_reg[229]``
 
 The RAM macros are 128 fakeregfile_64x64 tiles, four for each bank. The design holds 61,173 registers. The layout
-estimate meets the 2,222 ps clock by 105 ps, and its latest path runs from ``u_in/valid_b_reg`` through the frame
-buffers' write steering to the write address of a frame buffer tile. With ideal clocks and wires by fan-out the total
-negative slack is 0. The run took 114 s of CPU time on two threads.
+estimate meets the 2,222 ps clock by 218 ps, and its latest path runs from ``u_in/valid_b_reg`` through the frame
+buffers' write steering to the write data of a frame buffer tile. With ideal clocks and wires by fan-out the total
+negative slack is 0.
 
 No path failed, so no RTL was changed. The worst endpoint is a 32-bit statistics counter of the register unit, whose
 saturating add ends in a carry that selects all 32 bits, and that net counts unbuffered in the ideal timing.
@@ -607,22 +605,31 @@ The units that differ from the defaults of ``syn/config.mk`` are these.
        ``CORE_UTILIZATION`` 20
      - The unit is packed with ``fakeregfile_32x46`` tiles, which carry their pins on one long edge, and at 40 % the
        tiles and their halos would not fit in the core.
+   * - ``erf_hd_core_flip``
+     - ``POST_CTS_TCL`` = ``syn/hold_buffers.tcl``
+     - With the margin alone the repair after clock tree synthesis stopped at its default share of buffers with
+       thousands of chain bits inside the margin, and two of them missed hold once routed.
    * - ``erf_hd_frames``
      - ``POST_CTS_TCL`` = ``syn/hold_buffers.tcl``, the completion unit's hold repair with room for buffers up to
        40 % of the cells
      - The 1,024 syndrome bits and the records go from the ports straight into registers and tiles, and the clock
        tree reaches them far later than the port delays assume (see below).
+   * - ``erf_hd_frames``
+     - ``CTS_ARGS`` with ``-max_skew 60``, and ``POST_GLOBAL_ROUTE_TCL`` = ``syn/slew_after_hold.tcl``
+     - Without a limit the clock tree spent 246 ps of skew, which the hold repairs paid for in buffers. The hold
+       repair on global routes ended some write data chains in a small buffer that drives eight tiles, over the slew
+       limit, so the slew repair runs once more after it, followed by a hold repair.
 
 Results
 ^^^^^^^
 
-Measured by one run of ``make pnr-hd``, which took 41 minutes and gave the same figures as the attempts below, unit
-by unit. The register unit was laid out again afterwards with ``make pnr-erf_hd_regs``, because the block's release
-``ID`` changed its read data, and its row is from that run. The other units have the same RTL as in the run. Cells are the placed standard cells with the tap cells and the buffers of the repairs, without fill.
-Slacks are in ps after extraction of the routed design. Layout and proof times are wall-clock seconds on four threads
-of a shared machine. Every unit routes with no DRC violation and no open net, has no timing exception left and is
-proved equal to its RTL. Every unit but ``erf_hd_core_flip`` meets setup and hold at both corners. Together the
-units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and macro area.
+Measured by ``make pnr-hd`` within one run of ``make synth`` and then ``make pnr`` on a clean checkout of the current
+RTL (Layout, section Results). Synthesized cells are those of the unit's own synthesis. Cells are the placed standard
+cells with the tap cells and the buffers of the repairs, without fill. Slacks are in ps after extraction of the
+routed design. Layout and proof times are wall-clock seconds on four threads. Every unit routes with no DRC violation
+and no open net, meets setup and hold at both corners, has no slew or capacitance violation and no timing exception
+left, and is proved equal to its RTL. Together the units hold 630,280 cells, 192 RAM macros and 90,187
+um\ :sup:`2` of cell and macro area.
 
 .. list-table::
    :header-rows: 1
@@ -651,8 +658,8 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 18.92
      - 0
      - 0
-     - 61
-     - equal (2)
+     - 44
+     - equal (1)
    * - ``erf_hd_core_ctrl``
      - 596
      - 881
@@ -664,20 +671,20 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 0.61
      - 0
      - 0
-     - 60
-     - equal (2)
+     - 41
+     - equal (1)
    * - ``erf_hd_core_synd``
      - 4,663
      - 10,386
      - 0
      - 1,163
-     - 1,108
+     - 1108
      - 34.85
-     - 1,345
+     - 1345
      - 20.15
      - 0
      - 0
-     - 74
+     - 48
      - equal (2)
    * - ``erf_hd_core_count``
      - 2,940
@@ -686,12 +693,12 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 526
      - 946
      - 62.53
-     - 1,245
+     - 1245
      - 21.04
      - 0
      - 0
-     - 55
-     - equal (5)
+     - 45
+     - equal (3)
    * - ``erf_hd_out``
      - 18,643
      - 24,162
@@ -703,8 +710,8 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 3.53
      - 0
      - 0
-     - 91
-     - equal (17)
+     - 68
+     - equal (12)
    * - ``erf_hd_coltab``
      - 28,040
      - 32,757
@@ -712,12 +719,12 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 4,436
      - 690
      - 48.71
-     - 1,124
+     - 1124
      - 24.55
      - 0
      - 0
-     - 130
-     - equal (26)
+     - 95
+     - equal (15)
    * - ``erf_hd_in``
      - 39,468
      - 47,677
@@ -729,34 +736,21 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 4.61
      - 0
      - 0
-     - 129
-     - equal (21)
+     - 87
+     - equal (11)
    * - ``erf_hd_core_flip``
      - 14,659
-     - 35,906
+     - 36,196
      - 0
-     - 4,150
-     - 1,014
-     - 25.04
-     - 1,268
-     - -0.35 (missed)
-     - 0
-     - 0
-     - 91
-     - equal (10)
-   * - ``erf_hd_core_select``
-     - 74,371
-     - 102,476
-     - 0
-     - 12,769
-     - 616
-     - 39.70
-     - 1,093
-     - 8.14
+     - 4,163
+     - 1010
+     - 46.88
+     - 1270
+     - 8.87
      - 0
      - 0
-     - 327
-     - equal (21)
+     - 69
+     - equal (9)
    * - ``erf_hd_core_merge``
      - 153,063
      - 204,896
@@ -764,32 +758,45 @@ units hold 641,529 cells, 192 RAM macros and 91,189 um\ :sup:`2` of cell and mac
      - 22,591
      - 546
      - 44.62
-     - 1,155
+     - 1155
      - 7.15
      - 0
      - 0
-     - 507
-     - equal (37)
+     - 318
+     - equal (29)
+   * - ``erf_hd_core_select``
+     - 74,371
+     - 102,476
+     - 0
+     - 12,769
+     - 616
+     - 39.70
+     - 1093
+     - 8.14
+     - 0
+     - 0
+     - 265
+     - equal (15)
    * - ``erf_hd_frames``
      - 52,267
-     - 174,599
+     - 163,060
      - 192
-     - 36,409
-     - 90
-     - 7.79
-     - 570
-     - 15.35
+     - 35,395
+     - 225
+     - 64.35
+     - 582
+     - 15.86
      - 0
      - 0
-     - 514
-     - equal (25)
+     - 492
+     - equal (19)
 
 The tightest figures are the fast-corner hold slacks of the core control (0.61 ps), the output unit (3.53 ps) and the
-input unit (4.61 ps), and the missed hold of the flip module. The merge module, at 204,896 cells, is the largest unit
-laid out in the repository.
+input unit (4.61 ps). The merge module, at 204,896 cells, is the largest unit laid out in the repository.
 
-Two units needed a second attempt, and the flip module missed after its second. Every other unit signed off at its
-first attempt with the settings above.
+Three units needed more than one attempt. Every other unit signed off at its first attempt with the settings above.
+Attempts 3 to 5 of the frame buffers ran on the current RTL with their settings given to the flow from the command
+line, and with the sign-off check that counts slew.
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +825,12 @@ first attempt with the settings above.
      - as attempt 1 with a hold margin of 10 ps
      - Hold at the fast corner missed by 0.35 ps at two endpoints (``merge_dec_reg[359]`` and ``[518]``). The repair
        after clock tree synthesis found 4,090 endpoints inside the margin and stopped at its limit of 4,987 buffers,
-       so many chain bits kept less than the margin, and two fell below zero once routed. Layout 99 s. The run of
-       ``make pnr-hd`` in the table above repeated this result.
+       so many chain bits kept less than the margin, and two fell below zero once routed. Layout 99 s. A run of
+       ``make pnr-hd`` repeated this result.
+   * - ``erf_hd_core_flip``
+     - 3
+     - as attempt 2 with ``syn/hold_buffers.tcl`` after clock tree synthesis
+     - signed off, see the table above
    * - ``erf_hd_frames``
      - 1
      - the macro pin edge settings, utilization 20 %
@@ -830,12 +841,26 @@ first attempt with the settings above.
    * - ``erf_hd_frames``
      - 2
      - as attempt 1 with ``syn/hold_buffers.tcl`` after clock tree synthesis
+     - Signed off by the check of that time, with setup 90 ps and hold 7.79 ps at the slow corner and hold 15.35 ps
+       at the fast one, 174,599 cells. Three hold buffers drove a slew of up to 483 ps against the limit of 320 ps,
+       which the check now counts. Layout 491 s.
+   * - ``erf_hd_frames``
+     - 3
+     - as attempt 2 with ``syn/slew_after_hold.tcl`` after global routing
+     - signed off with no slew violation, setup 85 ps, hold 8.50 ps at the slow corner and 15.09 ps at the fast one,
+       177,481 cells. Layout 649 s on three threads.
+   * - ``erf_hd_frames``
+     - 4
+     - as attempt 2 with the clock skew held to 60 ps
+     - The tree's skew fell from 246 ps to 25 ps, setup rose to 232 ps and the unit came to 160,600 cells, but six pins
+       exceeded the slew limit. Layout 752 s on three threads.
+   * - ``erf_hd_frames``
+     - 5
+     - attempts 3 and 4 together (now in ``syn/config.mk``)
      - signed off, see the table above
 
-In the frame buffers the clock tree reaches the registers about 640 ps after the clock port at the slow corner, and
-the tiles about 380 ps, over a die of 375 um by 375 um. The ports carry a minimum input delay of 67 ps, so each bit
-that goes from a port into a register or a tile needs that difference in buffers. In the routed unit 44,273 of the
-174,599 cells are hold buffers. Inside ``erf_hd_top`` these ports are driven by registers of the input unit and the
-core on the same clock tree, so the buffers come from laying the unit out alone with the block's port budget. Three
-of them drive loads that give a slew of up to 483 ps against a limit of 320 ps. The sign-off check does not count
-slew, and the known issues list them.
+In the frame buffers the clock tree reaches the registers and tiles 439 to 464 ps after the clock port, as the tree
+builder reports it, over a die of 375 um by 375 um. The ports carry a minimum input delay of 67 ps, so each bit that
+goes from a port into a register or a tile needs that difference in buffers. The routed unit holds 163,060 cells
+where its synthesis gave 52,267, and 68,834 of them are hold buffers. Inside ``erf_hd_top`` these ports are driven by registers of the input unit and the core
+on the same clock tree, so the buffers come from laying the unit out alone with the block's port budget.

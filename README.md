@@ -68,7 +68,8 @@ and `sw/erf_regs.h` gives the same fields to firmware.
 Place and route (`make pnr`, outside CI) lays the design out unit by unit, because `erf_top` synthesizes to about
 368,000 cells at CIRC 64, far past the 40,000 up to which a block is laid out whole. Each of its 13 units is laid out
 from the one `syn/config.mk` and `syn/erf.sdc`, signed off at the slow and the fast corner, and its routed netlist is
-proved equal to its RTL. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
+proved equal to its RTL. `erf_top` itself holds only the wiring between the units, and `make pnr` fails if a unit
+module of the synthesized top is not laid out. [doc/layout.rst](doc/layout.rst) describes the flow and its results, and
 [doc/known_issues.rst](doc/known_issues.rst) lists the targets that are missed with everything else that is open.
 
 ## Hard decoder
@@ -80,7 +81,7 @@ uncorrectable so that firmware can queue the page on Suhl-ERF. This is its relea
 so. Its targets are measured and met, `make coverage` reports it as the unit `hd`, and `make formal` proves its ring
 of roles, one output packet per input packet in input order, and no change after the zero-syndrome commit. It is
 synthesized at full size (`make synth-hd`), its CIRC 64 netlist passes at gate level, and it is laid out unit by unit
-at CIRC 64 (`make pnr-hd`), where one core module still misses hold at the fast corner by 0.35 ps. The misses and
+at CIRC 64 (`make pnr-hd`, within `make pnr`), where every unit signs off. The misses and
 weaknesses are listed in [doc/known_issues.rst](doc/known_issues.rst), section Hard decoder.
 
 ```
@@ -143,12 +144,12 @@ field of the 7,000 packets with the model. The full tables are in
 | mean iterations at the same rates | 2.02 / 2.76 / 3.63 / 5.29 / 9.30 / 15.09 | printed beside belief propagation | `make hd-targets` |
 | belief propagation on hard-decision LLRs, model only | frame error rate 0 at every rate, 1.90 to 5.38 iterations | reference | `make hd-targets` |
 | last input beat to first output beat, core and output free | at most 24 + 36 I cycles (14 without decoding), worst excess -8 cycles over 6,001 frames | at most 32 + 36 I | `make hd-targets` |
-| full-size synthesis, CIRC 256, ASAP7 slow corner | 462,492 cells, 93,608 um2, 128 RAM macros, 450 MHz met by 105 ps (layout estimate) | 450 MHz | `make synth-hd` |
-| synthesized block at gate level, CIRC 64 | reset from X and the block test `hd_outcomes` passed | pass | `make pnr-hd-gate` |
-| place and route at CIRC 64, unit by unit (core module by module) | 10 of 11 units signed off, all 11 with no DRC violation and no open net; 641,529 cells, 192 RAM macros, 91,189 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr-hd` |
-| worst slack over the units, slow corner (WC) | setup 90 ps (frame buffers), hold 6.55 ps (core control) | no negative slack | `make pnr-hd` |
-| worst slack over the units, fast corner (BC) | setup 570 ps (frame buffers), hold -0.35 ps (flip module, missed) | no negative slack | `make pnr-hd` |
-| routed netlists proved equal to the RTL | 11 of 11 units | every unit | `make pnr-hd` |
+| full-size synthesis, CIRC 256, ASAP7 slow corner | 462,503 cells, 93,593 um2, 128 RAM macros, 450 MHz met by 218 ps (layout estimate) | 450 MHz | `make synth-hd` |
+| synthesized block at gate level, CIRC 64 | reset from X and the block test `hd_outcomes` passed | pass | `make pnr` |
+| place and route at CIRC 64, unit by unit (core module by module) | 11 of 11 units signed off: no DRC violation, no open net, no slew or capacitance violation; 630,280 cells, 192 RAM macros, 90,187 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` |
+| worst slack over the units, slow corner (WC) | setup 225 ps (frame buffers), hold 6.55 ps (core control) | no negative slack | `make pnr` |
+| worst slack over the units, fast corner (BC) | setup 582 ps (frame buffers), hold 0.61 ps (core control) | no negative slack | `make pnr` |
+| routed netlists proved equal to the RTL | 11 of 11 units | every unit | `make pnr` |
 | line and branch coverage of `rtl/hd`, block tests at CIRC 64 | 606 of 606 lines, 184 of 186 branches after exclusions; 37 of 38 cover points hit, 1 excluded | 90 %, every cover point of the test plan | `make coverage` |
 | proofs at CIRC 64 | ring of roles, in-order output packet per input packet, no change after the zero-syndrome commit or before the drain: 4 of 4 proved without a depth bound | proved | `make formal` |
 | mutant rows of the block | 16 rows, 8 in control logic: 11 killed, 4 proved equivalent, 1 waived | every row killed or settled | `make mutants` |
@@ -196,20 +197,19 @@ This is the command that CI runs, through `.ci/run`. The reference model needs P
 | full-size synthesis, ASAP7 slow corner | 573,650 cells, 177,940 um2, 309 RAM macros | | `make synth-full` |
 | clock, layout estimate of synthesis | 450 MHz met by 7 ps | 450 MHz | `make synth-full` |
 | clock, ideal wires before repair | worst endpoint -27 ps (flow sequencer, from the decode-result queue's head through the event selection into the allocator's grant queue), total negative slack -112 ps, every other unit met | no negative slack (missed) | `make synth-full` |
-| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net; 506,555 cells, 123 RAM macros, 102,678 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` (release), `make pnr-UNIT` for the six units changed since (current RTL) |
-| worst slack over the units, slow corner (WC) | setup 116 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
-| worst slack over the units, fast corner (BC) | setup 490 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr-erf_flow_seq`, `make pnr` (release) |
-| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` (release), `make pnr-UNIT` for the six units changed since (current RTL) |
-| synthesized top at gate level, CIRC 64, current RTL | reset from X and one top-level test passed | pass | `make pnr-synth-top pnr-gate-netlist pnr-gate-reset pnr-gate-test` |
+| place and route at CIRC 64, unit by unit | 13 of 13 units signed off: no DRC violation, no open net, no slew or capacitance violation; 506,599 cells, 123 RAM macros, 102,685 um2 in all | every net routed, no DRC violation, no negative slack | `make pnr` |
+| worst slack over the units, slow corner (WC) | setup 116 ps (flow sequencer), hold 12.9 ps (decoder) | no negative slack | `make pnr` |
+| worst slack over the units, fast corner (BC) | setup 490 ps (flow sequencer), hold 2.79 ps (threshold calibration) | no negative slack | `make pnr` |
+| routed netlists proved equal to the RTL | 13 of 13 units | every unit | `make pnr` |
+| synthesized top at gate level, CIRC 64 | reset from X and one top-level test passed | pass | `make pnr` |
 
 The latencies are those of a stream of 300 jobs on six dies that share one decoder, so each includes the decoder time of
 other dies' jobs. Full size is CIRC 256, CONTEXTS 32, SOFT_BITS 3 and STRIPE_MAX 31. The synthesis and gate-level
-figures come from runs of the current RTL. Six units have changed since release 1.0 (the flow sequencer, the output
-buffer, the intake, the statistics, the soft assembler and the register unit). Each of them was laid out again and
-signed off on its current RTL, and the seven other units keep the layout figures of the release run, because their RTL
-is unchanged. `make targets` last ran before the flow sequencer's decision stage moved its decoding of each event one
-stage earlier, and it was not run after that change or after the later ones, which change the counting of stale
-responses, the soft assembler's quiet buffers and the reset of `QUARANTINE`. Its figures came out the same as in the
+figures and the layout figures of both blocks come from one run of `make synth` and then `make pnr` on a clean
+checkout of the current RTL, which passed. `make targets` last ran before the flow sequencer's decision stage moved its
+decoding of each event one stage earlier, and it was not run after that change or after the later ones, which change
+the counting of stale responses, the soft assembler's quiet buffers, the reset of `QUARANTINE` and the place of the
+error-cause OR. Its figures came out the same as in the
 release run. The rebuild times come from the tests named beside them. The two decoder rows were not run again.
 The per-unit layout figures are in [doc/layout.rst](doc/layout.rst) and the per-unit synthesis
 figures in [doc/timing.rst](doc/timing.rst).
