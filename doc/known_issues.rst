@@ -76,6 +76,13 @@ Test and model weaknesses
 
    * - item
      - reason
+   * - Layout sign-off check
+     - ``syn/pnr_report.py`` checks the clock period of the routed design and that every port has both delays, but
+       not the values of the clock uncertainty or of the port delays, so a smaller figure in ``syn/erf.sdc`` would go
+       unnoticed. Its list of timing exceptions names the path exceptions only, not ``set_case_analysis`` or
+       ``set_clock_groups``. Neither is used today. The unit check that ``make pnr`` runs compares the units with the
+       unit modules of each synthesized top, so the modules of a wiring module (``erf_hd_core``) are taken from
+       ``PNR_HD_UNITS`` unchecked.
    * - Read counts of a step that ends early
      - The model issues a step's reads under the channel cap and stops at the first abnormal response, as the engine
        does. Its count is exact with a cap of 1 or a cap of at least the step's reads. In between it needs responses in
