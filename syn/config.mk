@@ -72,16 +72,13 @@ endif
 ifeq ($(DESIGN_NAME),erf_cpl)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 endif
-# The frame buffers' clock tree reaches its registers about 640 ps late at the slow corner, so the 1,024 syndrome bits
-# and the records that arrive on ports and go straight into registers missed hold by up to 245 ps. The first repair
-# used up its share of buffers with 2,619 endpoints still failing at the fast corner.
+# The frame buffers' clock tree reaches its registers and tiles about 450 ps after the clock port, so the 1,024
+# syndrome bits and the records that go from ports straight into registers and tiles need chains of hold buffers,
+# more than the default repair's share. Without a limit the tree builder spent 246 ps of skew here, which the hold
+# repairs then paid for in buffers. The hold repair on global routes also left write data chains with slew over the
+# limit, which syn/slew_after_hold.tcl repairs.
 ifeq ($(DESIGN_NAME),erf_hd_frames)
 export POST_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
-endif
-# Without a limit the tree builder spent 246 ps of skew in the frame buffers, which the hold repairs then paid for in
-# buffers. The hold repair on global routes also left write data chains with slew over the limit, which
-# syn/slew_after_hold.tcl repairs.
-ifeq ($(DESIGN_NAME),erf_hd_frames)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 60
 export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)/slew_after_hold.tcl
 endif
